@@ -1,0 +1,974 @@
+=====================================
+Haast-MBISR Interface Specification
+=====================================
+
+1. Design
+=========
+
+Haast-MBISR tests and repairs up to 256 embedded SRAMs from one shared
+controller. The controller runs march algorithms from a microcode store on up
+to eight memories at once (one per slot), collects the fails of each memory in
+a redundancy-analysis slice while the march runs (RA1), searches the remaining
+faults for an optimal row and column repair (RA2), keeps the repair in a
+repair register file and shifts it into the memories' collars over four serial
+chains. Software starts and watches it over APB4.
+
+``hmb_top`` contains the controller, the test bus and one collar per SRAM. The
+SRAM macros sit outside ``hmb_top``. Each collar has a functional port toward
+the SoC and a macro port toward its SRAM.
+
+The block is configured at build time by a constant descriptor table
+(``hmb_build_pkg``, section 8) and three option parameters.
+
+.. list-table:: Build parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``FAIL_LOG_EN``
+     - 0
+     - Diagnostic fail log present. The unit is not yet in this release.
+   * - ``FUSE_EN``
+     - 0
+     - Fuse controller present. The unit is not yet in this release.
+   * - ``TAP_EN``
+     - 0
+     - IEEE 1149.1 TAP present. The unit is not yet in this release.
+
+When an option is off its ports stay, its outputs are tied inactive (zero) and
+the CONFIG register reports it absent.
+
+2. Ports
+========
+
+The ports of ``hmb_top`` are listed below by group. ``NC`` is the number of
+collars, ``DW`` the widest data word of the build (``PORT_DW``), ``AW`` the
+widest address (``PORT_AW``) and ``MDW`` is ``DW + 4``.
+
+.. list-table:: Clock, reset and status
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Test and APB clock, 480 MHz target.
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous active-low reset of the ``clk`` domain.
+   * - ``repair_done``
+     - out
+     - 1
+     - Repair data loaded and checked in every collar (section 11).
+   * - ``busy``
+     - out
+     - 1
+     - Same as STATUS.BUSY.
+   * - ``irq``
+     - out
+     - 1
+     - IRQ.DONE and CTRL.IRQ_EN.
+
+.. list-table:: APB4 slave
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``paddr``
+     - in
+     - 12
+     - Byte address. Bits [1:0] are ignored.
+   * - ``pwdata``, ``pstrb``, ``pprot``
+     - in
+     - 32, 4, 3
+     - Write data, byte strobes, protection (accepted and ignored).
+   * - ``prdata``, ``pready``, ``pslverr``
+     - out
+     - 32, 1, 1
+     - Read data, ready, error.
+
+.. list-table:: IEEE 1149.1 TAP
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     - in
+     - 1
+     - TAP clock (up to 50 MHz), asynchronous active-low TAP reset, mode, data in.
+   * - ``tdo``, ``tdo_en``
+     - out
+     - 1
+     - Data out and its enable. Zero when ``TAP_EN`` is 0.
+
+.. list-table:: eFuse macro
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``efuse_addr``
+     - out
+     - ``FUSE_AW``
+     - Record index.
+   * - ``efuse_sense``
+     - out
+     - 1
+     - One-cycle request to sense the record at ``efuse_addr``.
+   * - ``efuse_rvalid``, ``efuse_rdata``
+     - in
+     - 1, 32
+     - Sensed record, valid for one cycle.
+   * - ``efuse_prog``
+     - out
+     - 1
+     - Program pulse for bit ``efuse_bit`` of record ``efuse_addr``.
+   * - ``efuse_bit``
+     - out
+     - 5
+     - Bit to program.
+
+.. list-table:: Functional port, one per collar (index ``c``)
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``func_req[c]``, ``func_we[c]``
+     - in
+     - 1
+     - Access request and write enable.
+   * - ``func_addr[c]``
+     - in
+     - AW
+     - Logical word address.
+   * - ``func_wdata[c]``, ``func_wmask[c]``
+     - in
+     - DW
+     - Write data and bit mask (1 writes the bit).
+   * - ``func_rdata[c]``
+     - out
+     - DW
+     - Read data, after the SRAM's read latency, with column repair applied.
+   * - ``func_busy[c]``
+     - out
+     - 1
+     - Functional access blocked (section 9.4).
+
+.. list-table:: SRAM macro port, one per collar
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``mem_req[c]``, ``mem_we[c]``
+     - out
+     - 1
+     - Access and write enable, sampled on the rising edge.
+   * - ``mem_addr[c]``
+     - out
+     - AW
+     - Logical word address. Row is ``addr >> mux_log2``, column-mux position the low ``mux_log2`` bits.
+   * - ``mem_spare_row_en[c]``, ``mem_spare_row[c]``
+     - out
+     - 1, 2
+     - Access spare row ``mem_spare_row`` instead of the addressed row, at the same column-mux position.
+   * - ``mem_wdata[c]``, ``mem_wmask[c]``
+     - out
+     - MDW
+     - Bits [W-1:0] are the memory's IOs, bit ``DW + j`` is spare IO ``j``.
+   * - ``mem_rdata[c]``
+     - in
+     - MDW
+     - Read data, same layout, valid ``read_lat`` cycles after the request edge.
+
+A read sampled on the edge that ends cycle ``n`` returns its data during cycle
+``n + read_lat``. Bits of ``mem_wdata`` and ``mem_wmask`` above the memory's
+width that are not a spare IO in use are driven to zero.
+
+3. Clocking and Reset
+=====================
+
+Every port except the TAP is in the ``clk`` domain. The TAP runs on ``tck``.
+``rst_n`` is synchronous to ``clk``. ``trst_n`` resets the TAP asynchronously
+and is released synchronously to ``tck``, as IEEE 1149.1 requires, because the
+TAP must reach Test-Logic-Reset with ``tck`` stopped.
+
+A ``clk`` reset alone clears the controller, every collar's repair register and
+``repair_done``, and restarts the power-on sequence (section 11.5). While
+``rst_n`` is low, ``pready`` is low, so no APB transfer completes, and every
+``func_busy`` is high. The first APB access after reset is served normally. A
+``tck`` reset alone returns the TAP to Test-Logic-Reset. The register side
+finishes any access it has accepted and discards the answer. After a reset of
+either domain the ``clk`` side ignores TAP requests until it has seen the
+request low.
+
+4. Registers
+============
+
+4.1 Access rules
+----------------
+
+Registers are 32 bits at word addresses. Reads of reserved bits return zero.
+An access to an unmapped address, a write to a read-only register and a write
+that is forbidden while busy (marked "idle only") complete with ``pslverr`` and
+change nothing. ``pstrb`` selects the bytes written. APB transfers take one
+wait state (``pready`` in the second access cycle) or more.
+
+The APB slave and the TAP's register-access data register share the register
+file. When both present a request in the same cycle, APB is served first and
+the TAP request the cycle after.
+
+4.2 Map
+-------
+
+The register map is given in the table below.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x484D4201
+     - Block identifier.
+   * - 0x004
+     - CONFIG
+     - RO
+     - build
+     - [8:0] collars, [12:9] slots, [16] FAIL_LOG_EN, [17] FUSE_EN, [18] TAP_EN.
+   * - 0x008
+     - CMD
+     - WO
+     - 0
+     - [3:0] opcode (section 5). Reads return zero.
+   * - 0x00C
+     - CTRL
+     - RW
+     - 0
+     - [0] ABORT_STOP: an early abort stops the march. [1] IRQ_EN.
+   * - 0x010
+     - STATUS
+     - RO
+     - 0x1
+     - [0] BUSY, [1] STOPPED, [2] REPAIR_DONE, [3] LOAD_ERROR, [4] RRF_READY.
+   * - 0x014
+     - ERROR
+     - W1C
+     - 0
+     - [0] CMD (command refused), [1] WEIGHT (memory over budget), [2] TAG (fail dropped), [3] LOAD (chain check), [4] FUSE.
+   * - 0x018
+     - IRQ
+     - W1C
+     - 0
+     - [0] DONE: a command has ended.
+   * - 0x01C
+     - BUDGET
+     - RW, idle only
+     - 0xFFF
+     - [11:0] power budget.
+   * - 0x020
+     - CNT_PASS
+     - RO
+     - 0
+     - [15:0] memories PASS in the last run.
+   * - 0x024
+     - CNT_FAIL
+     - RO
+     - 0
+     - [15:0] memories FAIL.
+   * - 0x028
+     - CNT_REPAIR
+     - RO
+     - 0
+     - [15:0] memories REPAIRED.
+   * - 0x02C
+     - CNT_IRREP
+     - RO
+     - 0
+     - [15:0] memories IRREPARABLE.
+   * - 0x030
+     - CNT_TAGERR
+     - RO
+     - 0
+     - [15:0] fails dropped since reset.
+   * - 0x034
+     - RUN_CYCLES
+     - RO
+     - 0
+     - Cycles from the last command's acceptance to its end.
+   * - 0x040 + 4i
+     - ENABLE[i], i = 0..7
+     - RW, idle only
+     - 0
+     - Bit ``b`` enables memory ``32i + b``.
+   * - 0x080 + 4i
+     - MEM_STATUS[i], i = 0..31
+     - RO
+     - 0
+     - Nibble ``k`` is the status of memory ``8i + k`` (section 5.4).
+   * - 0x100 + 8e
+     - UC_OPS[e], e = 0..15
+     - RW, idle only
+     - 0
+     - Operations of element ``e`` (section 7).
+   * - 0x104 + 8e
+     - UC_CTRL[e]
+     - RW, idle only
+     - 0
+     - Control of element ``e`` (section 7).
+   * - 0x180
+     - RRF_ADDR
+     - RW
+     - 0
+     - [7:0] collar ID for RRF_CMD.
+   * - 0x184
+     - RRF_CMD
+     - WO, idle only
+     - 0
+     - 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word.
+   * - 0x190 + 4i
+     - RRF_DATA[i], i = 0..3
+     - RW
+     - 0
+     - Two 16-bit spare fields each (section 11.1).
+   * - 0x1A0
+     - RRF_FLAGS
+     - RW
+     - 0
+     - [7:0] fresh flag of spares 0..7.
+
+Memories beyond ``NC`` read as zero in ENABLE and MEM_STATUS, and their enable
+bits cannot be set. STATUS.RRF_READY is low from reset to the end of the clear
+pass and while an RRF_CMD access is in progress.
+
+5. Commands
+===========
+
+5.1 Opcodes
+-----------
+
+A write to CMD starts a command. The table below lists the opcodes.
+
+.. list-table:: Commands
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Action
+   * - 1
+     - TEST
+     - Go/no-go test of every enabled memory. Status PASS or FAIL. Nothing is written to the repair register file.
+   * - 2
+     - REPAIR
+     - Test with analysis, repair write-back, chain reload and retest rounds (5.3).
+   * - 3
+     - DIAG
+     - Diagnosis with the fail log. Refused when ``FAIL_LOG_EN`` is 0.
+   * - 4
+     - LOAD
+     - Reload every chain from the repair register file and check it.
+   * - 5
+     - FUSE_SENSE
+     - Sense the fuses and merge them. Refused when ``FUSE_EN`` is 0.
+   * - 6
+     - FUSE_PROG
+     - Program every valid spare not yet fused. Refused when ``FUSE_EN`` is 0.
+   * - 7
+     - RESUME
+     - Continue a stopped diagnosis. Taken only while STATUS.STOPPED is set.
+   * - 8
+     - ABORT
+     - Taken in any state (5.5).
+
+A command written while STATUS.BUSY is set is ignored and sets ERROR.CMD,
+except ABORT and, while stopped, RESUME. An unknown or refused opcode also
+sets ERROR.CMD. An ABORT while idle does nothing. BUSY is set from the cycle
+after the command write until the command ends. At every end IRQ.DONE is set.
+The power-on sequence (11.5) also holds BUSY.
+
+5.2 Scheduling
+--------------
+
+TEST and REPAIR first set every memory's status to NOT_TESTED and clear the
+four result counters. Enabled memories are then started in ascending collar-ID
+order, each in the lowest free slot. A memory starts only when a slot is free
+and the sum of the power weights of the running memories plus its own is at
+most BUDGET. The order is strict: a memory never starts ahead of a lower
+enabled ID. A memory whose weight alone exceeds BUDGET is skipped, marked
+SKIPPED and ERROR.WEIGHT is set. Each started memory runs the whole microcode
+program.
+
+5.3 Repair rounds
+-----------------
+
+In a REPAIR command every memory is analysed as it is tested. A memory with no
+fail is PASS. A memory with a repair is REPAIRED and its new spares are written
+to its repair register file word with the fresh flag set. A memory that cannot
+be repaired with its spares left is IRREPARABLE. When every enabled memory has
+a status, and at least one was repaired in this round, the chains are
+reloaded and every memory repaired in this round is retested with its repair
+applied. A retest with no fail keeps REPAIRED. A retest that fails is analysed
+again with the spares left, which starts another round. At most
+``REPAIR_ROUNDS`` = 3 analysis rounds are made for a memory; a memory whose
+third retest still fails is IRREPARABLE. When the command ends, every fresh
+flag of a memory that passed its retest is cleared.
+
+5.4 Memory status
+-----------------
+
+Each memory has a 4-bit status, listed below.
+
+.. list-table:: Memory status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NOT_TESTED
+     - Not enabled, not yet reached, or aborted.
+   * - 1
+     - TESTING
+     - Started, no report yet.
+   * - 2
+     - PASS
+     - No fail.
+   * - 3
+     - FAIL
+     - A TEST command found a fail.
+   * - 4
+     - REPAIRED
+     - Repaired and, when the command ends normally, retested without fail.
+   * - 5
+     - IRREPARABLE
+     - Not repairable with the spares left.
+   * - 6
+     - SKIPPED
+     - Weight above BUDGET.
+
+5.5 Abort
+---------
+
+ABORT stops issuing on every slot in the next cycle. Every active lane sends
+END, and the returning fails are drained through RA1, so every collar is
+released. A chain load in progress finishes. Every memory still TESTING is
+set to NOT_TESTED. In a REPAIR command, every memory repaired in the current
+round that has not passed its retest loses the spares whose fresh flag is set,
+is set to NOT_TESTED, and the chains are reloaded before the command ends.
+ABORT and another command can never meet in one cycle because CMD holds one
+opcode.
+
+6. Test Bus
+===========
+
+6.1 Command lane
+----------------
+
+Each slot drives one command lane. A lane carries one ``cmd_t`` per cycle.
+
+.. list-table:: Command word ``cmd_t`` (MSB first)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - kind
+     - 2
+     - 0 IDLE, 1 SELECT, 2 OP, 3 END.
+   * - write
+     - 1
+     - OP is a write.
+   * - data
+     - 1
+     - Data value relative to the background.
+   * - bg
+     - 2
+     - 0 solid, 1 checkerboard, 2 row stripe, 3 column stripe.
+   * - row_par
+     - 1
+     - Bit 0 of the physical row.
+   * - col_par
+     - 1
+     - Bit 0 of the physical column-mux position.
+   * - addr
+     - 14
+     - Logical word address. SELECT carries the collar ID in [7:0].
+   * - tag
+     - 6
+     - Operation tag.
+
+A slot sends SELECT for its collar, then one OP per cycle with no gap except
+pauses, then END. The leaf node of the test bus that serves the named collar
+forwards the lane to it from SELECT until END. A collar follows at most one
+lane.
+
+6.2 Background
+--------------
+
+The expected value of bit ``b`` of an OP is ``data ^ bg_bit(b)``, with the
+column stripe ``cs`` equal to ``b[0]`` when ``mux_log2`` is 0 and ``col_par``
+otherwise.
+
+.. list-table:: Background bit
+   :header-rows: 1
+
+   * - bg
+     - ``bg_bit(b)``
+   * - solid
+     - 0
+   * - checkerboard
+     - ``row_par ^ cs``
+   * - row stripe
+     - ``row_par``
+   * - column stripe
+     - ``cs``
+
+A write OP writes the expected word to every IO. A read OP compares every IO
+of the memory's width with the expected word.
+
+6.3 Fail word
+-------------
+
+A collar returns a ``fail_t`` on its slot's fail lane for every read that
+miscompares and for END.
+
+.. list-table:: Fail word ``fail_t`` (MSB first)
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 1
+     - Fail word.
+   * - last
+     - 1
+     - END returned.
+   * - collar
+     - 8
+     - Collar ID.
+   * - tag
+     - 6
+     - Tag of the read or of END.
+   * - bits
+     - 144
+     - 1 for each miscompared IO; zero for END.
+
+6.4 Tags and attribution
+------------------------
+
+Each slot numbers the OPs and END it sends with a 6-bit tag that increments by
+one per item and wraps. For each OP it writes an entry into a 64-entry history
+at the tag: logical row, logical column-mux position, element, operation index
+and loop count. A returning fail is attributed by reading the history at its
+tag, so the attribution does not depend on distance or read latency. A fail
+whose tag is not in flight or whose collar is not the slot's selected collar
+is dropped, counted in CNT_TAGERR and sets ERROR.TAG.
+
+The round trip from a lane to the slot is at most ``2 * distance + read_lat +
+8`` cycles, 23 at the limits, and every design must keep it below 32. The
+history depth of 64 therefore never wraps onto an entry in flight.
+
+6.5 Latency and run time
+------------------------
+
+An OP driven on a lane reaches the SRAM port of a collar at distance ``d``
+exactly ``4 + d`` cycles later. Consecutive OPs of one memory appear at the
+SRAM port on consecutive cycles, with no cycle without an OP except the
+programmed pauses, at element boundaries, direction reversals, loops and
+single-word memories alike.
+
+For one memory of N words under March C (11N operations), the run time is
+measured at the SRAM port. Let ``t0`` be the cycle in which the CMD write
+completes and ``t1`` the cycle of the last OP at the SRAM port. The overhead
+``t1 - t0 + 1 - 11N - (4 + d)`` must be at most 16 for every collar, distance
+and read latency. Because OPs are consecutive, the overhead is the start
+delay.
+
+7. Microcode
+============
+
+7.1 Element format
+------------------
+
+The store holds 16 elements. Element ``e`` is two registers, listed below.
+
+.. list-table:: UC_CTRL[e]
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 0
+     - down
+     - Descending address order.
+   * - 1
+     - col_fast
+     - The column-mux position changes fastest. Otherwise the row changes fastest.
+   * - 3:2
+     - bg
+     - Background (6.2).
+   * - 4
+     - last
+     - Last element of the program.
+   * - 5
+     - pause
+     - Pause element: no address, no OP, UC_OPS is the pause length.
+   * - 6
+     - loop_en
+     - Loop back after this element.
+   * - 10:7
+     - loop_to
+     - First element of the loop body, at most ``e``.
+   * - 23:16
+     - loop_count
+     - Extra passes of the loop body.
+
+.. list-table:: UC_OPS[e]
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - write
+     - Bit ``i`` set: operation ``i`` is a write.
+   * - 15:8
+     - data
+     - Bit ``8 + i``: data of operation ``i``.
+   * - 18:16
+     - last_op
+     - Index of the last operation (1 to 8 operations).
+   * - 31:0
+     - pause length
+     - For a pause element only: cycles without OPs.
+
+7.2 Execution
+-------------
+
+A program runs from element 0 to the first element with ``last`` set, or to
+element 15. A normal element visits every address of the memory in its order
+and issues its operations 0 to ``last_op`` at each address before moving on.
+A pause element issues nothing for exactly its pause length in cycles. After
+an element with ``loop_en``, while the loop counter is below ``loop_count``
+the counter increments and execution continues at ``loop_to``; otherwise the
+counter clears and execution continues after the element. There is one loop
+counter per slot, so loops do not nest. A ``loop_to`` above ``e`` is taken as
+``e``. The "any order" of the march notation is ascending.
+
+7.3 Address order and scrambling
+--------------------------------
+
+The generator counts physical row ``r`` from 0 to ``rows - 1`` and physical
+column-mux position ``m`` from 0 to ``2^mux_log2 - 1``. Ascending row-fast
+order visits every ``r`` for ``m = 0``, then for ``m = 1``, and so on.
+Ascending column-fast order visits every ``m`` for ``r = 0``, then ``r = 1``.
+Descending order is the exact reverse of ascending order.
+
+The logical address driven to the SRAM is ``(lrow << mux_log2) | lcol`` with
+``lrow = r ^ row_mask ^ (row_twist & r[1])`` (the last term on bit 0 only) and
+``lcol = m ^ col_mask``. The descriptor table guarantees that ``lrow`` stays
+below ``rows``. Backgrounds use the physical ``r`` and ``m``.
+
+8. Memory Descriptor
+====================
+
+Each collar has a constant descriptor in the build's table, with the fields
+below.
+
+.. list-table:: Descriptor fields
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Meaning
+   * - rows
+     - 1 to 16384
+     - Physical rows, any count.
+   * - mux_log2
+     - 0 to 4
+     - Column-mux factor ``2^mux_log2``. Words are ``rows << mux_log2``, at most 16384.
+   * - width
+     - 1 to 144
+     - IOs per word.
+   * - read_lat
+     - 1 to 3
+     - SRAM read latency.
+   * - distance
+     - 0 to 6
+     - Pipeline stages between the controller and the collar, each way.
+   * - spare_rows, spare_cols
+     - 0 to 4
+     - Spare rows and spare IOs.
+   * - row_mask, col_mask, row_twist
+     -
+     - Scrambling (7.3).
+   * - weight
+     - 0 to 255
+     - Power weight.
+   * - chain
+     - 0 to 3
+     - Repair chain.
+   * - row_bits, io_bits
+     -
+     - ``ceil(log2(rows))`` and ``ceil(log2(width))``, at least 1.
+   * - img_len
+     - at most 80
+     - Chain image bits (11.2).
+
+9. Collar
+=========
+
+9.1 Test path
+-------------
+
+The collar registers its lane, applies the repair and drives its SRAM. It
+delays the expected-data fields by the read latency and compares the read
+data, with the column repair applied, against the expected word on the IOs of
+its width. A miscompare gives a fail word one cycle later. END is returned on
+the fail lane after the last read's fail word, if any. Writes in test write
+every IO.
+
+9.2 Row repair
+--------------
+
+A valid row spare ``i`` whose address equals the logical row of an access
+(``addr >> mux_log2``) redirects it to spare row ``i``. When two valid row
+spares match, the higher index wins.
+
+9.3 Column repair
+-----------------
+
+A valid column spare ``j`` with IO index ``k`` receives the write data and mask
+of IO ``k`` on spare IO ``j``, and on reads IO ``k`` is taken from spare IO
+``j``. IO ``k`` itself is still written. When two valid column spares name one
+IO, the higher index wins. Row and column repair apply in test and in
+functional mode alike.
+
+9.4 Functional access
+---------------------
+
+``func_busy`` is high while the collar is selected for test (from the SELECT
+reaching it until END has left it) and whenever ``repair_done`` is low. While
+``func_busy`` is high, ``func_req`` is ignored. Otherwise the functional port
+drives the SRAM port in the same cycle, with repair applied, and
+``func_rdata`` follows ``mem_rdata`` with the column repair applied.
+
+10. Redundancy Analysis
+=======================
+
+10.1 Faulty cells and spares
+----------------------------
+
+A faulty cell is a pair (logical row, IO). Fails on the same IO of one row at
+different column-mux positions are one cell. A spare row covers one logical
+row, a spare column one IO. At the start of a memory the spares left are the
+descriptor's spares minus those valid in its repair register file word.
+
+10.2 RA1
+--------
+
+A slice takes one fail word per cycle and never stalls the march. IOs in a
+must-repair column and words in a must-repair row are dropped. A word with
+more remaining failing bits than spare columns left makes its row must-repair.
+Otherwise, a row whose stored cells plus its new bits exceed the spare columns
+left, or a column whose stored cells plus one exceed the spare rows left,
+becomes must-repair before any cell is stored. Every must-repair removes the
+stored cells of its line in the same update and takes one spare of its kind. A
+must-repair with no spare of its kind left makes the memory irreparable. The
+remaining bits are stored as cells. The store holds 32 cells. A full store
+that must take a new cell makes the memory irreparable. A stored cell is a
+pivot when no other pivot shares its row or column; when the number of pivots
+exceeds the spare rows plus columns left, the memory is irreparable (early
+abort). On early abort with CTRL.ABORT_STOP set, the slot stops issuing and
+sends END.
+
+A single faulty cell is a stored cell that shares neither its row nor its
+column with another stored cell.
+
+10.3 RA2
+--------
+
+RA2 searches the stored cells left after RA1 with the spare rows ``R'`` and
+spare columns ``C'`` left. It evaluates every ordering of ``R'`` row and ``C'``
+column choices. An ordering takes the first non-single cell not yet covered
+and covers it with the next choice in the ordering, until every non-single
+cell is covered or the ordering is used up. It succeeds when every non-single
+cell is covered and the unused choices are at least the number of single
+cells. The solution is a successful ordering with the fewest spares in total,
+and the single cells then take spare rows first, then spare columns. When no
+ordering succeeds the memory is irreparable. The search is exhaustive, so the
+number of spares used equals the minimum over all repairs of the stored cells
+and must-repair lines. Which of several minimal solutions is chosen is fixed
+by the design (first ordering in ascending binary order, row = 0, first choice
+most significant, cells in store order) and is not checked by the tests.
+
+The new lines take the lowest free spare indexes of the memory's word, must
+rows and columns first, then searched lines, then single-cell lines.
+
+10.4 Report timing
+------------------
+
+RA2 solves while marches run. For each memory, the status leaves TESTING at
+most 1,024 cycles after the later of its last failing read and its last OP at
+the SRAM port, with four spare rows and four spare columns and all slots busy.
+
+11. Repair Storage and Distribution
+===================================
+
+11.1 Repair register file word
+------------------------------
+
+The file holds one word per collar of eight 17-bit spare fields: row spares 0
+to 3, then column spares 0 to 3 (as spares 4 to 7). A field holds ``valid``,
+``fused``, ``fresh`` and a 14-bit address (row address, or IO index). In the
+registers, RRF_DATA[i] holds spare ``2i`` in [15:0] and spare ``2i + 1`` in
+[31:16], each as [15] valid, [14] fused, [13:0] address, and RRF_FLAGS holds
+the fresh flags. After every ``clk`` reset a clear pass zeroes every word
+before any other requester is served.
+
+The file is one RAM with a fixed-priority arbiter, in this order: clear pass,
+fuse merge, RA2 result, distribution, scheduler, register access. A request
+waits while a higher one is served. Register access is refused while busy, so
+it never meets RA2 or the scheduler. RA2 results of two slots are written one
+after the other in RA2's service order.
+
+11.2 Chain image
+----------------
+
+A collar's chain image has ``img_len`` bits. Bit 0 is row spare 0's valid bit,
+followed by its row address in ``row_bits`` bits, LSB first, then row spares 1
+to ``spare_rows - 1`` likewise, then for each column spare its valid bit and
+its IO index in ``io_bits`` bits, LSB first. Only the descriptor's spares are
+in the image.
+
+Each chain passes its collars in ascending collar ID from head to tail. A
+collar shifts toward its chain output with bit 0 nearest the output. A load
+shifts ``L + 32`` bits into every chain at one bit per cycle, where ``L`` is
+the chain's total image length: first the 32-bit header ``0x484D4200 | chain``
+LSB first, then the images of the collars from the last (highest ID) to the
+first, each from bit 0 up. After the load the collars hold their images and
+the tail has returned the chain's previous content, followed by the header.
+
+11.3 Chain check
+----------------
+
+A CRC-32 (reflected polynomial 0xEDB88320, initial value 0xFFFFFFFF, final XOR
+0xFFFFFFFF, one bit at a time) is computed over the ``L + 32`` bits returned
+by each tail. It must equal the CRC of the expected previous content followed
+by the header. The expected content is all zero after a ``clk`` reset and the
+last loaded image otherwise. A mismatch on any chain sets STATUS.LOAD_ERROR
+and ERROR.LOAD and leaves ``repair_done`` low. ``repair_done`` drops when a
+load starts and rises after a load whose four checks pass.
+
+11.4 Power-on load budget
+-------------------------
+
+The power-on sequence is: clear pass, fuse sense and merge (when ``FUSE_EN``),
+chain load. From the end of fuse sense (or of the clear pass without fuses) to
+``repair_done`` it takes at most 5,000 cycles with 256 collars and 72-bit
+images.
+
+11.5 Power-on sequence
+----------------------
+
+After ``rst_n`` rises the controller runs the clear pass and, with the fuse
+controller present, senses and merges the fuses, then loads the chains. BUSY
+is held and commands are refused until the load ends.
+
+12. Fuses
+=========
+
+The fuse controller is not present in this release. Its record format is fixed
+here so that fuse images stay compatible.
+
+.. list-table:: Fuse record (32 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31
+     - programmed marker (1)
+   * - 30:23
+     - collar ID
+   * - 22
+     - kind (0 row, 1 column)
+   * - 21:20
+     - spare index
+   * - 19:6
+     - address
+   * - 5:0
+     - check: bit ``i`` is the XOR of record bits ``6 + i``, ``12 + i``, ``18 + i``, ``24 + i`` and ``30 + i`` (those below 32)
+
+The macro returns a sensed record on ``efuse_rvalid`` at least one cycle after
+``efuse_sense``. A bit is programmed by holding ``efuse_prog`` for at least 16
+cycles with ``efuse_addr`` and ``efuse_bit`` stable.
+
+13. Errors
+==========
+
+The table below gives the behaviour for each error case.
+
+.. list-table:: Errors
+   :header-rows: 1
+
+   * - Case
+     - Behaviour
+   * - Command while busy (not ABORT, or RESUME while stopped)
+     - Ignored, ERROR.CMD.
+   * - Unmapped, read-only or idle-only write while busy
+     - PSLVERR, no change.
+   * - Memory weight above BUDGET
+     - SKIPPED, ERROR.WEIGHT, run continues.
+   * - Store full or pivots above spares
+     - IRREPARABLE.
+   * - Retest failing after the round limit
+     - IRREPARABLE.
+   * - Chain check mismatch
+     - ERROR.LOAD, STATUS.LOAD_ERROR, ``repair_done`` low.
+   * - Fail with a tag not in flight or from an unselected collar
+     - Dropped, CNT_TAGERR, ERROR.TAG.
+
+14. Workload and Metrics
+========================
+
+Fault maps for repair-rate runs draw the number of faulty cells ``k`` of a
+memory from the Polya-Eggenberger distribution of the repair-analysis survey
+("A Survey of Repair Analysis Algorithms for Memories", section 2.2), with
+``A = 1.0``, ``alpha = 0.6212`` and ``beta = 3.230``::
+
+    P(k) = Gamma(alpha + k) / (k! Gamma(alpha)) * (A beta)^k / (1 + A beta)^(alpha + k)
+
+Each of the ``k`` faults is a single cell with probability 0.8, a row fault with
+probability 0.1 (one row, 2 to 8 distinct IOs) and a column fault with
+probability 0.1 (one IO, 2 to 8 distinct rows), all positions uniform over a
+256-row, 64-IO array with four spare rows and four spare columns. Coinciding
+cells merge.
+
+The repair rate is the number of repaired memories over the number of tested
+memories. The normalized repair rate is the number of repaired memories over
+the number of repairable memories, where repairable is decided by the
+reference model's exhaustive search. The target is a normalized repair rate of
+at least 99.9% over 20,000 maps, with every miss printed.
