@@ -562,7 +562,7 @@ miscompares and for END.
      - Meaning
    * - valid
      - 1
-     - Fail word.
+     - Fail word of a read. Zero for END.
    * - last
      - 1
      - END returned.
@@ -575,6 +575,9 @@ miscompares and for END.
    * - bits
      - 144
      - 1 for each miscompared IO; zero for END.
+
+An END word has ``valid`` low and ``last`` high. The attributed fail that
+leaves the tag history (``afail_t``) keeps the same encoding.
 
 6.4 Tags and attribution
 ------------------------
@@ -674,7 +677,9 @@ and issues its operations 0 to ``last_op`` at each address before moving on.
 A pause element issues nothing for exactly its pause length in cycles. After
 an element with ``loop_en``, while the loop counter is below ``loop_count``
 the counter increments and execution continues at ``loop_to``; otherwise the
-counter clears and execution continues after the element. There is one loop
+counter clears and execution continues after the element. An element with
+both ``last`` and ``loop_en`` finishes its loop passes before the program
+ends. There is one loop
 counter per slot, so loops do not nest. A ``loop_to`` above ``e`` is taken as
 ``e``. The "any order" of the march notation is ascending.
 

@@ -1,0 +1,285 @@
+# =============================================================================
+# test_model.py : unit tests of the reference model
+# =============================================================================
+
+import random
+
+import pytest
+
+from hmb_model import Descriptor, descriptor, expand, load_program, op_count, parse
+from hmb_model.march import address_order, expected_word
+from hmb_model.memory import FaultyMemory, Repair, failing_cells
+from hmb_model.microcode import (ALGORITHMS, CASES, OPS_PER_WORD, Element, build_image,
+                                 decode, decode_program, encode, encode_program,
+                                 image_text, load_image)
+from hmb_model.ra import (check_cover, normalized_repair_rate, repair_rate, solve,
+                          solve_by_subsets)
+from hmb_model.workload import ALPHA, BETA, fault_maps, polya_pmf
+
+SMALL = Descriptor(rows=5, mux_log2=1, width=4)
+FLAT = Descriptor(rows=8, mux_log2=0, width=8)
+
+
+# =============================================================================
+# Microcode
+# =============================================================================
+def test_encode_known_words():
+    assert encode(Element(ops=("r0", "w1"))) == (0x00010202, 0)
+    assert encode(Element(ops=("r1", "w0"), down=True)) == (0x00010102, 0x1)
+    element = Element(ops=("w0",), col_fast=True, bg=2, loop_en=True, loop_to=3,
+                      loop_count=7, last=True)
+    assert encode(element) == (0x1, 0x2 | 2 << 2 | 1 << 4 | 1 << 6 | 3 << 7 | 7 << 16)
+    assert encode(Element(pause=True, pause_length=0x12345678)) == (0x12345678, 1 << 5)
+
+
+def test_encode_decode_round_trip():
+    rng = random.Random(1)
+    for _ in range(500):
+        ops = tuple(rng.choice(("r0", "r1", "w0", "w1")) for _ in range(rng.randint(1, 8)))
+        element = Element(ops=ops, down=rng.random() < 0.5, col_fast=rng.random() < 0.5,
+                          bg=rng.randrange(4), last=rng.random() < 0.5,
+                          loop_en=rng.random() < 0.5, loop_to=rng.randrange(16),
+                          loop_count=rng.randrange(256))
+        assert decode(*encode(element)) == element
+
+
+def test_parse_spacing_and_modifiers():
+    program = parse("{ any (w0) ; col bg=checker up (r0, w1) ; down(r1,w0) }")
+    assert [element.ops for element in program] == [("w0",), ("r0", "w1"), ("r1", "w0")]
+    assert program[1].col_fast and program[1].bg == 1 and program[2].down and program[2].last
+
+
+def test_program_stops_at_last():
+    words = encode_program(parse("{any(w0); up(r0)}"))
+    assert len(words) == 16 and words[2:] == [(0, 0)] * 14
+    assert len(decode_program(words)) == 2
+
+
+@pytest.mark.parametrize("key", sorted(ALGORITHMS))
+def test_image_files_match_table(key):
+    path = CASES / (key + ".json")
+    assert path.read_text() == image_text(build_image(key))
+    image = load_image(key)
+    assert image.name == ALGORITHMS[key][0]
+    assert image.program == parse(image.notation)
+
+
+# =============================================================================
+# March expansion
+# =============================================================================
+@pytest.mark.parametrize("key", sorted(ALGORITHMS))
+@pytest.mark.parametrize("collar", [0, 1, 2, 4, 8, 13])
+def test_op_counts(key, collar):
+    desc = descriptor(collar)
+    ops = expand(load_program(key), desc)
+    assert len(ops) == OPS_PER_WORD[key] * desc.words == op_count(load_program(key), desc)
+    assert [op.cycle for op in ops] == list(range(len(ops)))
+
+
+def test_row_fast_and_column_fast_order():
+    assert address_order(SMALL)[:6] == [(0, 0), (1, 0), (2, 0), (3, 0), (4, 0), (0, 1)]
+    assert address_order(SMALL, col_fast=True)[:4] == [(0, 0), (0, 1), (1, 0), (1, 1)]
+    assert address_order(SMALL, down=True) == address_order(SMALL)[::-1]
+    assert address_order(SMALL, down=True, col_fast=True)[0] == (4, 1)
+
+
+def test_ops_per_address_before_moving_on():
+    ops = expand(parse("{down(r0,w1,r1)}"), SMALL)
+    assert [(op.phys_row, op.phys_col, op.op) for op in ops[:4]] == [
+        (4, 1, 0), (4, 1, 1), (4, 1, 2), (3, 1, 0)]
+    assert [op.write for op in ops[:3]] == [False, True, False]
+
+
+@pytest.mark.parametrize("collar", range(16))
+def test_scrambling_is_a_permutation(collar):
+    desc = descriptor(collar)
+    if desc.words > 4096:
+        pytest.skip("large memory")
+    ops = expand(parse("{up(w0)}"), desc)
+    assert sorted(op.addr for op in ops) == list(range(desc.words))
+    for op in ops:
+        assert op.row == desc.logical_row(op.phys_row) and op.row < desc.rows
+        assert op.addr == (op.row << desc.mux_log2) | (op.phys_col ^ desc.col_mask)
+
+
+def test_row_twist_by_hand():
+    desc = Descriptor(rows=12, mux_log2=1, width=16, row_mask=3, col_mask=1, row_twist=1)
+    ops = expand(parse("{up(w0)}"), desc)
+    assert [op.row for op in ops[:4]] == [3, 2, 0, 1]
+    assert [op.addr for op in ops[:4]] == [7, 5, 1, 3]
+
+
+def test_backgrounds():
+    assert expected_word(0, 1, 0, 0, 8, 0) == 0xAA
+    assert expected_word(0, 1, 1, 0, 8, 0) == 0x55
+    assert expected_word(1, 1, 0, 0, 8, 0) == 0x55
+    assert expected_word(0, 1, 0, 1, 8, 2) == 0xFF
+    assert expected_word(0, 1, 1, 1, 8, 2) == 0x00
+    assert expected_word(0, 2, 1, 0, 8, 0) == 0xFF
+    assert expected_word(0, 3, 0, 0, 8, 0) == 0xAA
+    assert expected_word(1, 3, 0, 1, 4, 1) == 0x0
+    assert expected_word(1, 0, 1, 1, 4, 1) == 0xF
+    ops = expand(parse("{bg=checker up(w0)}"), FLAT)
+    assert [op.expected for op in ops[:2]] == [0xAA, 0x55]
+
+
+def test_pause_gap_and_loops():
+    program = parse("{up(w0); pause(10); pause(5); up(r0)}")
+    ops = expand(program, FLAT)
+    assert ops[7].cycle == 7 and ops[8].cycle == 8 + 15 and ops[-1].cycle == 15 + 15
+    assert expand(parse("{pause(7); up(w0); pause(3)}"), FLAT)[0].cycle == 0
+
+    program = parse("{any(w0); up(r0,w1); down(r1,w0)}")
+    program[2].loop_en = True
+    program[2].loop_to = 1
+    program[2].loop_count = 2
+    ops = expand(program, FLAT)
+    assert len(ops) == 8 + 3 * 32
+    assert [op.loop for op in ops[8::16]] == [0, 0, 1, 1, 2, 2]
+    assert [op.elem for op in ops[8::16]] == [1, 2, 1, 2, 1, 2]
+
+
+def test_loop_to_above_element_is_clamped():
+    program = parse("{up(w0); up(r0)}")
+    program[1].loop_en = True
+    program[1].loop_to = 9
+    program[1].loop_count = 1
+    ops = expand(program, FLAT)
+    assert [op.elem for op in ops[::8]] == [0, 1, 1]
+
+
+# =============================================================================
+# Faulty memory
+# =============================================================================
+MARCH_C = "march_c"
+
+
+def run(faults, repair=None, desc=FLAT, key=MARCH_C):
+    return FaultyMemory(desc, faults).run(load_program(key), repair)
+
+
+def test_fault_free_memory_passes():
+    for key in ALGORITHMS:
+        assert run([], key=key) == []
+
+
+def test_stuck_at_fails_by_hand():
+    fails = run([dict(kind="SA0", index=3, bit=5)])
+    assert [(f.addr, f.elem, f.op, f.bits) for f in fails] == [(3, 2, 0, 0x20), (3, 5, 0, 0x20)]
+    fails = run([dict(kind="SA1", index=6, bit=0)])
+    assert [(f.elem, f.op) for f in fails] == [(1, 0), (3, 0), (4, 0), (6, 0)]
+
+
+def test_transition_faults():
+    assert [(f.elem, f.op) for f in run([dict(kind="TF_UP", index=2, bit=1)])] == [(2, 0), (5, 0)]
+    assert [(f.elem, f.op) for f in run([dict(kind="TF_DOWN", index=2, bit=1)])] == [
+        (3, 0), (4, 0), (6, 0)]
+
+
+def test_coupling_faults():
+    # the aggressor at 2 rises in elements 1 and 4, each time before the victim is read
+    fails = run([dict(kind="CF_INV", index=5, bit=0, aggressor_index=2, aggressor_bit=3,
+                      trigger="up")])
+    assert [(f.addr, f.elem, f.op) for f in fails] == [(5, 1, 0), (5, 5, 0)]
+    fails = run([dict(kind="CF_ID", index=1, bit=7, aggressor_index=6, aggressor_bit=7,
+                      trigger="down", value=1)])
+    assert [(f.addr, f.elem) for f in fails] == [(1, 3), (1, 4)]
+
+
+def test_address_decoder_fault():
+    fails = run([dict(kind="AF_MAP", index=4, target=6)])
+    assert {f.addr for f in fails} == {4, 6}
+    assert failing_cells(fails) == {(row, io) for row in (4, 6) for io in range(8)}
+
+
+def test_row_and_column_repair():
+    faults = [dict(kind="SA0", index=3, bit=5), dict(kind="SA1", index=7, bit=1)]
+    assert run(faults, Repair.of(rows=[3, 7])) == []
+    assert run(faults, Repair.of(cols=[5, 1])) == []
+    assert failing_cells(run(faults, Repair.of(rows=[3]))) == {(7, 1)}
+
+
+def test_higher_spare_index_wins():
+    faults = [dict(kind="SA1", space="SPARE_ROW", index=0, bit=2)]
+    assert run(faults, Repair.of(rows=[4])) != []
+    assert run(faults, Repair(rows={0: 4, 1: 4})) == []
+    faults = [dict(kind="SA0", space="SPARE_IO", index=3, bit=0),
+              dict(kind="SA0", index=3, bit=6)]
+    assert failing_cells(run(faults, Repair(cols={0: 6}))) == {(3, 6)}
+    assert run(faults, Repair(cols={0: 6, 2: 6})) == []
+
+
+def test_spare_row_faults_by_column_mux_position():
+    faults = [dict(kind="SA1", space="SPARE_ROW", index=1 * 2 + 1, bit=3)]
+    fails = run(faults, Repair(rows={1: 2}), desc=SMALL)
+    assert {(f.addr, f.row, f.col) for f in fails} == {(5, 2, 1)}
+
+
+def test_spare_io_in_spare_row():
+    faults = [dict(kind="SA1", space="SPARE_ROW", index=0, bit=FLAT.width + 1),
+              dict(kind="SA1", index=5, bit=2)]
+    assert failing_cells(run(faults, Repair(rows={0: 5}))) == set()
+    assert failing_cells(run(faults, Repair(rows={0: 5}, cols={1: 2}))) == {(5, 2)}
+
+
+# =============================================================================
+# Repair analysis
+# =============================================================================
+def test_textbook_cases():
+    solution = solve([(0, 3), (1, 3), (5, 7)], 1, 1)
+    assert solution.repairable and solution.rows == [5] and solution.cols == [3]
+    assert not solve([(0, 0), (1, 1), (2, 2)], 1, 1).repairable
+    assert solve([(0, 0), (1, 1), (2, 2)], 2, 1).spares == 3
+    assert solve([], 0, 0).spares == 0
+    cells = [(4, io) for io in range(5)] + [(9, 1)]
+    assert solve(cells, 1, 4).spares == 2 and solve(cells, 1, 4).rows == [4]
+    assert not solve(cells, 0, 4).repairable
+    cross = [(r, 2) for r in range(6)] + [(3, c) for c in range(6)]
+    assert solve(cross, 1, 1).spares == 2
+
+
+def test_check_cover():
+    assert check_cover([(0, 3), (1, 3), (5, 7)], [5], [3])
+    assert not check_cover([(0, 3), (1, 3), (5, 7)], [0, 1], [])
+
+
+def test_search_methods_agree():
+    rng = random.Random(5)
+    for _ in range(400):
+        cells = {(rng.randrange(8), rng.randrange(8)) for _ in range(rng.randint(0, 14))}
+        spare_rows, spare_cols = rng.randint(0, 4), rng.randint(0, 4)
+        first = solve(cells, spare_rows, spare_cols)
+        second = solve_by_subsets(cells, spare_rows, spare_cols)
+        assert first.repairable == second.repairable
+        if first.repairable:
+            assert first.spares == second.spares
+            assert check_cover(cells, first.rows, first.cols)
+            assert len(first.rows) <= spare_rows and len(first.cols) <= spare_cols
+
+
+def test_rates():
+    assert repair_rate(90, 100) == 0.9
+    assert normalized_repair_rate(90, 90) == 1.0
+
+
+# =============================================================================
+# Workload
+# =============================================================================
+def test_polya_distribution():
+    total = sum(polya_pmf(k) for k in range(400))
+    mean = sum(k * polya_pmf(k) for k in range(400))
+    assert total == pytest.approx(1.0, abs=1e-9)
+    assert mean == pytest.approx(ALPHA * BETA, rel=1e-6)
+    assert polya_pmf(0) == pytest.approx((1 + BETA) ** -ALPHA)
+
+
+def test_fault_maps_are_reproducible():
+    first = fault_maps(300)
+    assert [m.cells for m in first] == [m.cells for m in fault_maps(300)]
+    counts = [m.count for m in first]
+    assert sum(counts) / len(counts) == pytest.approx(ALPHA * BETA, rel=0.25)
+    for fault_map in first:
+        assert all(0 <= row < 256 and 0 <= io < 64 for row, io in fault_map.cells)
+        for fault in fault_map.faults:
+            if fault[0] != "cell":
+                assert 2 <= len(fault[2]) <= 8
