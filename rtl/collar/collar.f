@@ -1,0 +1,1 @@
+rtl/collar/hmb_collar.sv

@@ -1,0 +1,1 @@
+rtl/collar/hmb_collar_sva.sv

@@ -1,0 +1,3 @@
+rtl/tbus/hmb_tbus_delay.sv
+rtl/tbus/hmb_tbus_leaf.sv
+rtl/tbus/hmb_tbus.sv

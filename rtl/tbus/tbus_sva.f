@@ -1,0 +1,1 @@
+rtl/tbus/hmb_tbus_sva.sv

@@ -1,0 +1,384 @@
+// =============================================================================
+// hmb_collar.sv : SRAM test collar with repair remap
+// =============================================================================
+
+module hmb_collar
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+#(
+    parameter int unsigned ID   = 0,
+    parameter desc_t       DESC = desc_of(COLLAR_W'(ID))
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // test hop, chain segment and release
+    hmb_collar_if.collar bus,
+
+    // functional port
+    input  logic               func_req,
+    input  logic               func_we,
+    input  logic [PORT_AW-1:0] func_addr,
+    input  logic [PORT_DW-1:0] func_wdata,
+    input  logic [PORT_DW-1:0] func_wmask,
+    output logic [PORT_DW-1:0] func_rdata,
+    output logic               func_busy,
+
+    // SRAM macro port
+    output logic                mem_req,
+    output logic                mem_we,
+    output logic [ PORT_AW-1:0] mem_addr,
+    output logic                mem_spare_row_en,
+    output logic [ SPARE_W-1:0] mem_spare_row,
+    output logic [PORT_MDW-1:0] mem_wdata,
+    output logic [PORT_MDW-1:0] mem_wmask,
+    input  logic [PORT_MDW-1:0] mem_rdata
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  function automatic logic [PORT_DW-1:0] io_mask(input int unsigned width);
+    logic [PORT_DW-1:0] mask;
+    for (int b = 0; b < PORT_DW; b++) begin
+      mask[b] = b < width;
+    end
+    return mask;
+  endfunction
+
+  localparam int unsigned WIDTH = int'(DESC.width);
+  localparam int unsigned MUX_LOG2 = int'(DESC.mux_log2);
+  localparam int unsigned READ_LAT = int'(DESC.read_lat);
+  localparam int unsigned NUM_ROW_SPARES = int'(DESC.spare_rows);
+  localparam int unsigned NUM_COL_SPARES = int'(DESC.spare_cols);
+  localparam int unsigned ROW_BITS = int'(DESC.row_bits);
+  localparam int unsigned IO_BITS = int'(DESC.io_bits);
+  localparam int unsigned IMG_LEN = int'(DESC.img_len);
+  localparam int unsigned ROW_FIELD_W = 1 + ROW_BITS;
+  localparam int unsigned COL_FIELD_W = 1 + IO_BITS;
+  localparam int unsigned COL_BASE = NUM_ROW_SPARES * ROW_FIELD_W;
+  localparam int unsigned LAYOUT_LEN = COL_BASE + NUM_COL_SPARES * COL_FIELD_W;
+
+  localparam logic [PORT_DW-1:0] IO_MASK = io_mask(WIDTH);
+
+  if (WIDTH == 0 || WIDTH > PORT_DW) begin : g_bad_width
+    $error("hmb_collar: width out of range");
+  end
+  if (READ_LAT < 1 || READ_LAT > 3) begin : g_bad_latency
+    $error("hmb_collar: read latency out of range");
+  end
+  if (IMG_LEN != LAYOUT_LEN || IMG_LEN == 1) begin : g_bad_image
+    $error("hmb_collar: img_len does not match the spare layout");
+  end
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef struct packed {
+    logic               hit;
+    logic [SPARE_W-1:0] index;
+  } row_remap_t;
+
+  typedef struct packed {
+    logic                req;
+    logic                we;
+    logic [PORT_AW-1:0]  addr;
+    row_remap_t          spare;
+    logic [PORT_MDW-1:0] wdata;
+    logic [PORT_MDW-1:0] wmask;
+  } port_t;
+
+  typedef struct packed {
+    logic             read;
+    logic             last;
+    logic             data;
+    bg_e              bg;
+    logic             row_par;
+    logic             col_par;
+    logic [TAG_W-1:0] tag;
+  } expect_t;
+
+  // ===========================================================================
+  // Repair register
+  // ===========================================================================
+  logic [SPARE_ROWS-1:0]            row_valid;
+  logic [SPARE_ROWS-1:0][ROW_W-1:0] row_addr;
+  logic [SPARE_COLS-1:0]            col_valid;
+  logic [SPARE_COLS-1:0][ IO_W-1:0] col_io;
+
+  if (IMG_LEN == 0) begin : g_no_image
+    assign bus.chain_so = bus.chain_si;
+    assign row_valid    = '0;
+    assign row_addr     = '0;
+    assign col_valid    = '0;
+    assign col_io       = '0;
+  end else begin : g_image
+    logic [IMG_LEN-1:0] image_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        image_q <= '0;
+      end else if (bus.chain_shift) begin
+        image_q <= {bus.chain_si, image_q[IMG_LEN-1:1]};
+      end
+    end
+
+    assign bus.chain_so = image_q[0];
+
+    for (genvar i = 0; i < SPARE_ROWS; i++) begin : g_row
+      if (i < NUM_ROW_SPARES) begin : g_used
+        assign row_valid[i] = image_q[i*ROW_FIELD_W];
+        assign row_addr[i]  = ROW_W'(image_q[i*ROW_FIELD_W+1+:ROW_BITS]);
+      end else begin : g_absent
+        assign row_valid[i] = 1'b0;
+        assign row_addr[i]  = '0;
+      end
+    end
+
+    for (genvar j = 0; j < SPARE_COLS; j++) begin : g_col
+      if (j < NUM_COL_SPARES) begin : g_used
+        assign col_valid[j] = image_q[COL_BASE+j*COL_FIELD_W];
+        assign col_io[j]    = IO_W'(image_q[COL_BASE+j*COL_FIELD_W+1+:IO_BITS]);
+      end else begin : g_absent
+        assign col_valid[j] = 1'b0;
+        assign col_io[j]    = '0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Remap helpers
+  // ===========================================================================
+  // column spare decode, an IO index past the width selects nothing
+  logic [SPARE_COLS-1:0][PORT_DW-1:0] col_sel;
+
+  always_comb begin
+    col_sel = '0;
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        col_sel[j][k] = col_valid[j] && col_io[j] == IO_W'(k);
+      end
+    end
+  end
+
+  // row spare lookup, higher index wins
+  function automatic row_remap_t row_lookup(input logic [ROW_W-1:0] row);
+    row_remap_t result;
+    result = '0;
+    for (int i = 0; i < SPARE_ROWS; i++) begin
+      if (row_valid[i] && row_addr[i] == row) begin
+        result.hit   = 1'b1;
+        result.index = SPARE_W'(i);
+      end
+    end
+    return result;
+  endfunction
+
+  // spare IO lanes of a word
+  function automatic logic [SPARE_COLS-1:0] spare_lanes(input logic [PORT_DW-1:0] word);
+    logic [SPARE_COLS-1:0] lanes;
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      lanes[j] = |(word & col_sel[j]);
+    end
+    return lanes;
+  endfunction
+
+  // background expansion
+  function automatic logic [PORT_DW-1:0] expand(input logic data, input bg_e bg,
+                                                input logic row_par, input logic col_par);
+    logic [PORT_DW-1:0] word;
+    logic               col_stripe;
+    logic               bg_bit;
+    for (int b = 0; b < PORT_DW; b++) begin
+      col_stripe = (MUX_LOG2 == 0) ? b[0] : col_par;
+      case (bg)
+        BG_CHECKER:    bg_bit = row_par ^ col_stripe;
+        BG_ROW_STRIPE: bg_bit = row_par;
+        BG_COL_STRIPE: bg_bit = col_stripe;
+        default:       bg_bit = 1'b0;
+      endcase
+      word[b] = data ^ bg_bit;
+    end
+    return word & IO_MASK;
+  endfunction
+
+  // ===========================================================================
+  // Read data with column repair
+  // ===========================================================================
+  logic [PORT_DW-1:0] read_word;
+
+  always_comb begin
+    read_word = mem_rdata[PORT_DW-1:0] & IO_MASK;
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      for (int k = 0; k < WIDTH; k++) begin
+        if (col_sel[j][k]) begin
+          read_word[k] = mem_rdata[PORT_DW+j];
+        end
+      end
+    end
+  end
+
+  assign func_rdata = read_word;
+
+  // ===========================================================================
+  // Command register and selection
+  // ===========================================================================
+  cmd_t    cmd_in;
+  cmd_t    cmd_q;
+  logic    select_hit;
+  logic    selected_q;
+  expect_t expect_q [READ_LAT+1];
+
+  assign cmd_in     = bus.cmd;
+  assign select_hit = cmd_in.kind == CMD_SELECT && cmd_in.addr[COLLAR_W-1:0] == COLLAR_W'(ID);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_q <= '0;
+    end else begin
+      cmd_q <= cmd_in;
+    end
+  end
+
+  // SELECT wins over the END leaving in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      selected_q <= 1'b0;
+    end else if (select_hit) begin
+      selected_q <= 1'b1;
+    end else if (expect_q[READ_LAT].last) begin
+      selected_q <= 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Test port stage
+  // ===========================================================================
+  logic                  op_valid;
+  logic                  end_valid;
+  logic    [PORT_DW-1:0] test_word;
+  port_t                 port_d;
+  port_t                 port_q;
+  expect_t               expect_d;
+
+  assign op_valid  = cmd_q.kind == CMD_OP;
+  assign end_valid = cmd_q.kind == CMD_END;
+  assign test_word = expand(cmd_q.data, cmd_q.bg, cmd_q.row_par, cmd_q.col_par);
+
+  always_comb begin
+    port_d = '0;
+    if (op_valid) begin
+      port_d.req   = 1'b1;
+      port_d.we    = cmd_q.write;
+      port_d.addr  = PORT_AW'(cmd_q.addr);
+      port_d.spare = row_lookup(ROW_W'(cmd_q.addr >> MUX_LOG2));
+      if (cmd_q.write) begin
+        port_d.wdata = {spare_lanes(test_word), test_word};
+        port_d.wmask = {spare_lanes(IO_MASK), IO_MASK};
+      end
+    end
+  end
+
+  always_comb begin
+    expect_d         = '0;
+    expect_d.read    = op_valid && !cmd_q.write;
+    expect_d.last    = end_valid;
+    expect_d.data    = cmd_q.data;
+    expect_d.bg      = cmd_q.bg;
+    expect_d.row_par = cmd_q.row_par;
+    expect_d.col_par = cmd_q.col_par;
+    expect_d.tag     = cmd_q.tag;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_q <= '0;
+    end else begin
+      port_q <= port_d;
+    end
+  end
+
+  // ===========================================================================
+  // Expected-data delay line
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k <= READ_LAT; k++) begin
+        expect_q[k] <= '0;
+      end
+    end else begin
+      expect_q[0] <= expect_d;
+      for (int k = 1; k <= READ_LAT; k++) begin
+        expect_q[k] <= expect_q[k-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Compare and fail word
+  // ===========================================================================
+  expect_t               check;
+  logic    [PORT_DW-1:0] expected;
+  logic    [PORT_DW-1:0] miscompare;
+  fail_t                 fail_d;
+  fail_t                 fail_q;
+
+  assign check      = expect_q[READ_LAT];
+  assign expected   = expand(check.data, check.bg, check.row_par, check.col_par);
+  assign miscompare = (read_word ^ expected) & IO_MASK;
+
+  always_comb begin
+    fail_d = '0;
+    if (check.last) begin
+      fail_d.last   = 1'b1;
+      fail_d.collar = COLLAR_W'(ID);
+      fail_d.tag    = check.tag;
+    end else if (check.read && |miscompare) begin
+      fail_d.valid  = 1'b1;
+      fail_d.collar = COLLAR_W'(ID);
+      fail_d.tag    = check.tag;
+      fail_d.bits   = DATA_W'(miscompare);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_q <= '0;
+    end else begin
+      fail_q <= fail_d;
+    end
+  end
+
+  assign bus.fail = fail_q;
+
+  // ===========================================================================
+  // Functional port and SRAM port mux
+  // ===========================================================================
+  logic       func_access;
+  row_remap_t func_spare;
+
+  assign func_busy   = !rst_n || !bus.repair_done || selected_q || select_hit;
+  assign func_access = func_req && !func_busy;
+  assign func_spare  = row_lookup(ROW_W'(func_addr >> MUX_LOG2));
+
+  always_comb begin
+    if (selected_q) begin
+      mem_req          = port_q.req;
+      mem_we           = port_q.we;
+      mem_addr         = port_q.addr;
+      mem_spare_row_en = port_q.spare.hit;
+      mem_spare_row    = port_q.spare.index;
+      mem_wdata        = port_q.wdata;
+      mem_wmask        = port_q.wmask;
+    end else begin
+      mem_req          = func_access;
+      mem_we           = func_access && func_we;
+      mem_addr         = func_addr;
+      mem_spare_row_en = func_spare.hit;
+      mem_spare_row    = func_spare.index;
+      mem_wdata        = {spare_lanes(func_wdata), func_wdata & IO_MASK};
+      mem_wmask        = {spare_lanes(func_wmask), func_wmask & IO_MASK};
+    end
+  end
+
+endmodule

@@ -1,0 +1,103 @@
+// =============================================================================
+// hmb_tbus_sva.sv : test bus lane ownership and latency checker
+// =============================================================================
+
+module hmb_tbus_sva
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+#(
+    parameter int unsigned FIRST = 0,
+    parameter int unsigned COUNT = 1
+) (
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input cmd_t  [NUM_SLOTS-1:0]                lane_cmd,
+    input cmd_t  [    COUNT-1:0]                hop_cmd,
+    input fail_t [    COUNT-1:0]                hop_fail,
+    input logic  [    COUNT-1:0][NUM_SLOTS-1:0] hit,
+    input logic  [    COUNT-1:0][NUM_SLOTS-1:0] follow_q,
+    input logic  [    COUNT-1:0][NUM_SLOTS-1:0] return_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Lane history
+  // ===========================================================================
+  cmd_t [MAX_DIST:0][NUM_SLOTS-1:0] history_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else begin
+      history_q[0] <= lane_cmd;
+      for (int k = 1; k <= MAX_DIST; k++) begin
+        history_q[k] <= history_q[k-1];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Per-collar checks
+  // ===========================================================================
+  for (genvar i = 0; i < COUNT; i++) begin : g_collar
+    localparam desc_t DESC = desc_of(COLLAR_W'(FIRST + i));
+    localparam int unsigned D = int'(DESC.distance);
+
+    logic [NUM_SLOTS-1:0] from_lane;
+    logic                 returning;
+
+    // lane_cmd is one stage past the slot, so a command reaches the collar d + 1 stages later
+    for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane
+      assign from_lane[s] = history_q[D][s] == hop_cmd[i];
+    end
+
+    assign returning = |return_q[i];
+
+    // a collar follows at most one lane
+    a_one_select :
+    assert property ($onehot0(hit[i]));
+
+    a_select_free :
+    assert property (|hit[i] |-> !returning);
+
+    a_follow_onehot :
+    assert property ($onehot0(follow_q[i]) && $onehot0(return_q[i]));
+
+    a_op_latency :
+    assert property (hop_cmd[i].kind != CMD_IDLE |-> |from_lane);
+
+    a_fail_selected :
+    assert property (hop_fail[i].valid || hop_fail[i].last |-> returning);
+  end
+
+  // exactly one collar answers on a lane at a time
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane_owner
+    logic [COUNT-1:0] owner;
+
+    for (genvar i = 0; i < COUNT; i++) begin : g_owner
+      assign owner[i] = return_q[i][s];
+    end
+
+    a_lane_owner :
+    assert property ($onehot0(owner));
+  end
+
+endmodule
+
+bind hmb_tbus_leaf hmb_tbus_sva #(
+    .FIRST(FIRST),
+    .COUNT(COUNT)
+) u_tbus_sva (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .lane_cmd(lane_cmd),
+    .hop_cmd (hop_cmd),
+    .hop_fail(hop_fail_back),
+    .hit     (hit),
+    .follow_q(follow_q),
+    .return_q(return_q)
+);
