@@ -1,0 +1,1 @@
+rtl/ra2/hmb_ra2_sva.sv

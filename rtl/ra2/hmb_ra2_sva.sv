@@ -1,0 +1,209 @@
+// =============================================================================
+// hmb_ra2_sva.sv : RA2 handshake and repair invariants
+// =============================================================================
+
+module hmb_ra2_sva
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // slots and state hand-over
+    input logic      [  NUM_SLOTS-1:0] start,
+    input run_mode_e                   slot_mode      [NUM_SLOTS],
+    input logic      [   COLLAR_W-1:0] slot_mem       [NUM_SLOTS],
+    input logic      [  NUM_SLOTS-1:0] request,
+    input logic      [  NUM_SLOTS-1:0] take,
+    input logic      [  NUM_SLOTS-1:0] released,
+    input logic      [  NUM_SLOTS-1:0] state_final,
+    input logic                        take_en,
+    input logic      [   COLLAR_W-1:0] state_mem,
+    input logic      [SPARE_CNT_W-1:0] state_rows_left,
+    input logic      [SPARE_CNT_W-1:0] state_cols_left,
+
+    // report
+    input logic                report_valid,
+    input logic [COLLAR_W-1:0] report_mem,
+
+    // repair register file port
+    input logic                     rrf_req,
+    input logic                     rrf_we,
+    input logic      [COLLAR_W-1:0] rrf_addr,
+    input rrf_word_t                rrf_wdata,
+    input logic                     rrf_gnt,
+    input logic                     rrf_rvalid,
+    input rrf_word_t                rrf_rdata
+);
+
+  // ===========================================================================
+  // Reference state
+  // ===========================================================================
+  logic      [  NUM_SLOTS-1:0] slot_started;
+  logic      [MAX_COLLARS-1:0] released_mem;
+  run_mode_e                   mem_mode     [MAX_COLLARS];
+  rrf_word_t                   read_word;
+  logic                        read_seen;
+  logic      [   COLLAR_W-1:0] read_addr;
+  logic      [   COLLAR_W-1:0] take_mem;
+  logic      [SPARE_CNT_W-1:0] write_rows;
+  logic      [SPARE_CNT_W-1:0] write_cols;
+
+  assign write_rows = desc_of(rrf_addr).spare_rows;
+  assign write_cols = desc_of(rrf_addr).spare_cols;
+
+  always_comb begin
+    take_mem = '0;
+    for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+      if (take[s]) begin
+        take_mem = slot_mem[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_started <= '0;
+      released_mem <= '0;
+      read_seen    <= 1'b0;
+      read_addr    <= '0;
+      for (int unsigned m = 0; m < MAX_COLLARS; m++) begin
+        mem_mode[m] <= MODE_TEST;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+        if (start[s]) begin
+          slot_started[s] <= 1'b1;
+        end
+        if (released[s]) begin
+          mem_mode[slot_mem[s]] <= slot_mode[s];
+        end
+      end
+      for (int unsigned m = 0; m < MAX_COLLARS; m++) begin
+        for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
+          if (released[s] && (slot_mem[s] == COLLAR_W'(m))) begin
+            released_mem[m] <= 1'b1;
+          end
+        end
+        if (report_valid && (report_mem == COLLAR_W'(m))) begin
+          released_mem[m] <= 1'b0;
+        end
+      end
+      if (rrf_rvalid) begin
+        read_seen <= 1'b1;
+        read_addr <= rrf_addr;
+      end else if (rrf_req && rrf_we && rrf_gnt) begin
+        read_seen <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rrf_rvalid) begin
+      read_word <= rrf_rdata;
+    end
+  end
+
+  // ===========================================================================
+  // State hand-over
+  // ===========================================================================
+  a_take_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+
+  a_take_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & ~request) == '0);
+
+  a_take_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) (take != '0) == take_en);
+
+  a_take_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (take & ~slot_started) == '0);
+
+  a_release_final :
+  assert property (@(posedge clk) disable iff (!rst_n) released == (take & state_final));
+
+  a_spares_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take_en |-> (state_rows_left <= SPARE_CNT_W'(SPARE_ROWS)) &&
+                (state_cols_left <= SPARE_CNT_W'(SPARE_COLS)));
+
+  a_state_mem :
+  assert property (@(posedge clk) disable iff (!rst_n) (take != '0) |-> (state_mem == take_mem));
+
+  // ===========================================================================
+  // Report
+  // ===========================================================================
+  a_report_after_release :
+  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> released_mem[report_mem]);
+
+  // ===========================================================================
+  // Repair register file
+  // ===========================================================================
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rrf_req && !rrf_gnt |=> rrf_req && $stable(
+      rrf_we
+  ) && $stable(
+      rrf_addr
+  ) && (!rrf_we || $stable(
+      rrf_wdata
+  )));
+
+  a_write_repair_mode :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rrf_req && rrf_we |-> (mem_mode[rrf_addr] == MODE_REPAIR) ||
+                          (mem_mode[rrf_addr] == MODE_RETEST));
+
+  a_write_after_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rrf_req && rrf_we |-> read_seen && (read_addr == rrf_addr));
+
+  for (genvar i = 0; i < SPARE_ROWS; i++) begin : g_row
+    a_keep_valid_row :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rrf_req && rrf_we && read_word.row[i].valid |-> rrf_wdata.row[i] == read_word.row[i]);
+
+    a_new_row_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rrf_req && rrf_we && !read_word.row[i].valid && rrf_wdata.row[i].valid |->
+        rrf_wdata.row[i].fresh && !rrf_wdata.row[i].fused &&
+        (SPARE_CNT_W'(i) < write_rows));
+  end
+
+  for (genvar i = 0; i < SPARE_COLS; i++) begin : g_col
+    a_keep_valid_col :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rrf_req && rrf_we && read_word.col[i].valid |-> rrf_wdata.col[i] == read_word.col[i]);
+
+    a_new_col_fresh :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rrf_req && rrf_we && !read_word.col[i].valid && rrf_wdata.col[i].valid |->
+        rrf_wdata.col[i].fresh && !rrf_wdata.col[i].fused &&
+        (SPARE_CNT_W'(i) < write_cols));
+  end
+
+endmodule
+
+bind hmb_ra2 hmb_ra2_sva u_ra2_sva (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .start          (start_vec),
+    .slot_mode      (slot_mode),
+    .slot_mem       (slot_mem),
+    .request        (request),
+    .take           (take_vec),
+    .released       (released_vec),
+    .state_final    (state_final),
+    .take_en        (take_en),
+    .state_mem      (granted_state.mem),
+    .state_rows_left(granted_state.rows_left),
+    .state_cols_left(granted_state.cols_left),
+    .report_valid   (report.valid),
+    .report_mem     (report.mem),
+    .rrf_req        (rrf.req),
+    .rrf_we         (rrf.we),
+    .rrf_addr       (rrf.addr),
+    .rrf_wdata      (rrf.wdata),
+    .rrf_gnt        (rrf.gnt),
+    .rrf_rvalid     (rrf.rvalid),
+    .rrf_rdata      (rrf.rdata)
+);
