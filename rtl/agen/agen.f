@@ -1,0 +1,1 @@
+rtl/agen/hmb_agen.sv

@@ -1,0 +1,1 @@
+rtl/seq/hmb_seq_sva.sv

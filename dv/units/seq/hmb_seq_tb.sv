@@ -1,0 +1,100 @@
+// =============================================================================
+// hmb_seq_tb.sv : sequencer unit testbench top
+// =============================================================================
+
+module hmb_seq_tb
+  import hmb_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = hmb_build_pkg::NUM_SLOTS
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // microcode port
+    input  logic              uc_we,
+    input  logic [ELEM_W-1:0] uc_elem,
+    input  logic              uc_word,
+    input  logic [      31:0] uc_wdata,
+    output logic [      31:0] uc_rdata,
+
+    // slot control
+    input  logic [NUM_SLOTS-1:0]                start,
+    input  logic [NUM_SLOTS-1:0][ COLLAR_W-1:0] mem,
+    input  logic [NUM_SLOTS-1:0][   ROWS_W-1:0] rows,
+    input  logic [NUM_SLOTS-1:0][MUX_LOG_W-1:0] mux_log2,
+    input  logic [NUM_SLOTS-1:0][    ROW_W-1:0] row_mask,
+    input  logic [NUM_SLOTS-1:0][    MUX_W-1:0] col_mask,
+    input  logic [NUM_SLOTS-1:0]                row_twist,
+    input  logic                                slot_abort,
+    input  logic [NUM_SLOTS-1:0]                halt,
+    output logic [NUM_SLOTS-1:0]                busy,
+    output logic [NUM_SLOTS-1:0]                end_sent,
+
+    // lanes
+    output logic [NUM_SLOTS-1:0][  $bits(cmd_t)-1:0] cmd,
+    input  logic [NUM_SLOTS-1:0][ $bits(fail_t)-1:0] fail,
+    output logic [NUM_SLOTS-1:0][$bits(afail_t)-1:0] afail,
+    output logic [NUM_SLOTS-1:0]                     tag_err
+);
+
+  hmb_uc_if uc ();
+  hmb_slot_if #(.NUM_SLOTS(NUM_SLOTS)) slot ();
+  hmb_tbus_if #(.NUM_SLOTS(NUM_SLOTS)) lanes ();
+  hmb_afail_if #(.NUM_SLOTS(NUM_SLOTS)) afail_bus ();
+
+  // ===========================================================================
+  // Flat ports to interfaces
+  // ===========================================================================
+  assign uc.we              = uc_we;
+  assign uc.elem            = uc_elem;
+  assign uc.word            = uc_word;
+  assign uc.wdata           = uc_wdata;
+  assign uc_rdata           = uc.rdata;
+
+  assign slot.abort         = slot_abort;
+  assign slot.abort_stop_en = 1'b0;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    desc_t desc;
+
+    always_comb begin
+      desc           = '0;
+      desc.rows      = rows[s];
+      desc.mux_log2  = mux_log2[s];
+      desc.row_mask  = row_mask[s];
+      desc.col_mask  = col_mask[s];
+      desc.row_twist = row_twist[s];
+    end
+
+    assign slot.start[s]      = start[s];
+    assign slot.mem[s]        = mem[s];
+    assign slot.desc[s]       = desc;
+    assign slot.mode[s]       = MODE_TEST;
+    assign slot.rows_avail[s] = '0;
+    assign slot.cols_avail[s] = '0;
+    assign slot.halt[s]       = halt[s];
+    assign slot.released[s]   = 1'b0;
+    assign busy[s]            = slot.busy[s];
+    assign end_sent[s]        = slot.end_sent[s];
+
+    assign cmd[s]             = lanes.cmd[s];
+    assign lanes.fail[s]      = fail_t'(fail[s]);
+    assign afail[s]           = afail_bus.fail[s];
+    assign tag_err[s]         = afail_bus.tag_err[s];
+  end
+
+  // ===========================================================================
+  // Design under test
+  // ===========================================================================
+  hmb_seq #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_seq (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .uc   (uc.seq),
+      .slot (slot.seq),
+      .lanes(lanes.ctrl),
+      .afail(afail_bus.src)
+  );
+
+endmodule

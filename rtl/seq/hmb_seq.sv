@@ -1,0 +1,158 @@
+// =============================================================================
+// hmb_seq.sv : microcode store and per-slot march sequencers
+// =============================================================================
+
+module hmb_seq
+  import hmb_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = hmb_build_pkg::NUM_SLOTS
+) (
+    input logic            clk,
+    input logic            rst_n,
+          hmb_uc_if.seq    uc,
+          hmb_slot_if.seq  slot,
+          hmb_tbus_if.ctrl lanes,
+          hmb_afail_if.src afail
+);
+
+  // ===========================================================================
+  // Microcode store
+  // ===========================================================================
+  logic     [NUM_ELEMS-1:0][31:0] store_ops;
+  uc_ctrl_t [NUM_ELEMS-1:0]       store_ctrl;
+  uc_ctrl_t                       ctrl_wdata;
+
+  // Reserved control bits are not stored, so they read back as zero.
+  always_comb begin
+    ctrl_wdata           = uc_ctrl_t'(uc.wdata);
+    ctrl_wdata.reserved1 = '0;
+    ctrl_wdata.reserved2 = '0;
+  end
+
+  // Pause lengths of zero and one are flagged at write time, which keeps
+  // 32-bit compares out of the walker step and the pause load.
+  logic [NUM_ELEMS-1:0] ops_zero;
+  logic [NUM_ELEMS-1:0] ops_one;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      store_ops  <= '0;
+      store_ctrl <= '0;
+      ops_zero   <= '1;
+      ops_one    <= '0;
+    end else if (uc.we) begin
+      if (uc.word) begin
+        store_ctrl[uc.elem] <= ctrl_wdata;
+      end else begin
+        store_ops[uc.elem] <= uc.wdata;
+        ops_zero[uc.elem]  <= (uc.wdata == 32'd0);
+        ops_one[uc.elem]   <= (uc.wdata == 32'd1);
+      end
+    end
+  end
+
+  assign uc.rdata = uc.word ? 32'(store_ctrl[uc.elem]) : store_ops[uc.elem];
+
+  // ===========================================================================
+  // Walker tables
+  // ===========================================================================
+  hmb_seq_pkg::elem_ref_t                 first;
+  hmb_seq_pkg::step_t     [NUM_ELEMS-1:0] steps;
+
+  hmb_seq_table u_table (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .store_ctrl(store_ctrl),
+      .ops_zero  (ops_zero),
+      .first     (first),
+      .steps     (steps)
+  );
+
+  // ===========================================================================
+  // Slot contexts and generators
+  // ===========================================================================
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    logic                   addr_load;
+    logic                   load_down;
+    logic                   load_col_fast;
+    logic                   addr_step;
+    logic                   addr_last;
+    cmd_kind_e              item_kind;
+    logic                   item_write;
+    logic                   item_data;
+    bg_e                    item_bg;
+    logic      [ELEM_W-1:0] item_elem;
+    logic      [  OP_W-1:0] item_op;
+    logic      [LOOP_W-1:0] item_loop;
+    logic                   end_sent;
+
+    hmb_seq_ctx u_ctx (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .store_ops    (store_ops),
+        .store_ctrl   (store_ctrl),
+        .ops_zero     (ops_zero),
+        .ops_one      (ops_one),
+        .first        (first),
+        .steps        (steps),
+        .start        (slot.start[s]),
+        .abort_req    (slot.abort),
+        .halt         (slot.halt[s]),
+        .end_sent     (end_sent),
+        .busy         (slot.busy[s]),
+        .addr_load    (addr_load),
+        .load_down    (load_down),
+        .load_col_fast(load_col_fast),
+        .addr_step    (addr_step),
+        .addr_last    (addr_last),
+        .item_kind    (item_kind),
+        .item_write   (item_write),
+        .item_data    (item_data),
+        .item_bg      (item_bg),
+        .item_elem    (item_elem),
+        .item_op      (item_op),
+        .item_loop    (item_loop)
+    );
+
+    hmb_agen u_agen (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .start          (slot.start[s]),
+        .start_mem      (slot.mem[s]),
+        .start_rows     (slot.desc[s].rows),
+        .start_mux_log2 (slot.desc[s].mux_log2),
+        .start_row_mask (slot.desc[s].row_mask),
+        .start_col_mask (slot.desc[s].col_mask),
+        .start_row_twist(slot.desc[s].row_twist),
+        .addr_load      (addr_load),
+        .load_down      (load_down),
+        .load_col_fast  (load_col_fast),
+        .addr_step      (addr_step),
+        .addr_last      (addr_last),
+        .item_kind      (item_kind),
+        .item_write     (item_write),
+        .item_data      (item_data),
+        .item_bg        (item_bg),
+        .item_elem      (item_elem),
+        .item_op        (item_op),
+        .item_loop      (item_loop),
+        .lane_cmd       (lanes.cmd[s]),
+        .end_sent       (end_sent),
+        .lane_fail      (lanes.fail[s]),
+        .afail          (afail.fail[s]),
+        .tag_err        (afail.tag_err[s])
+    );
+
+    assign slot.end_sent[s] = end_sent;
+  end
+
+  // the run mode matters only to the fail log, which is not in this release
+  logic unused_mode;
+  always_comb begin
+    unused_mode = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      unused_mode = unused_mode ^ (^slot.mode[s]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,141 @@
+// =============================================================================
+// hmb_seq_table.sv : element successor tables for the walkers
+// =============================================================================
+
+module hmb_seq_table
+  import hmb_pkg::*;
+  import hmb_seq_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // microcode store
+    input uc_ctrl_t [NUM_ELEMS-1:0] store_ctrl,
+    input logic     [NUM_ELEMS-1:0] ops_zero,
+
+    // walker tables
+    output elem_ref_t                 first,
+    output step_t     [NUM_ELEMS-1:0] steps
+);
+
+  // The tables are rebuilt from the store in three registered stages, so
+  // they settle three cycles after a store write, long before any start.
+
+  // ===========================================================================
+  // Element classes
+  // ===========================================================================
+  // A pause of length zero without a loop issues nothing and changes nothing,
+  // so the walker never visits it. With a loop it only moves the counter.
+  logic [NUM_ELEMS-1:0] transparent;
+  logic [NUM_ELEMS-1:0] zero_loop;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ELEMS; e++) begin
+      transparent[e] = store_ctrl[e].pause && ops_zero[e] && !store_ctrl[e].loop_en;
+      zero_loop[e]   = store_ctrl[e].pause && ops_zero[e] && store_ctrl[e].loop_en;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 1: first element at or after each element
+  // ===========================================================================
+  elem_ref_t [NUM_ELEMS-1:0] scan;
+  elem_ref_t [NUM_ELEMS-1:0] scan_q;
+
+  always_comb begin
+    scan[NUM_ELEMS-1] = '{done: transparent[NUM_ELEMS-1], elem: ELEM_W'(NUM_ELEMS - 1)};
+    for (int e = NUM_ELEMS - 2; e >= 0; e--) begin
+      if (!transparent[e]) begin
+        scan[e] = '{done: 1'b0, elem: ELEM_W'(e)};
+      end else if (store_ctrl[e].last) begin
+        scan[e] = '{done: 1'b1, elem: ELEM_W'(e)};
+      end else begin
+        scan[e] = scan[e+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      scan_q <= '0;
+    end else begin
+      scan_q <= scan;
+    end
+  end
+
+  // ===========================================================================
+  // Stage 2: successor and clamped loop target
+  // ===========================================================================
+  elem_ref_t [NUM_ELEMS-1:0] next_q;
+  elem_ref_t [NUM_ELEMS-1:0] again_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_q  <= '0;
+      again_q <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ELEMS; e++) begin
+        if (store_ctrl[e].last || (e == NUM_ELEMS - 1)) begin
+          next_q[e] <= '{done: 1'b1, elem: ELEM_W'(e)};
+        end else begin
+          next_q[e] <= scan_q[e+1];
+        end
+        if (store_ctrl[e].loop_to > ELEM_W'(e)) begin
+          again_q[e] <= scan_q[e];
+        end else begin
+          again_q[e] <= scan_q[store_ctrl[e].loop_to];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 3: steps with a looping zero-length destination resolved
+  // ===========================================================================
+  // A looping zero-length pause that loops to itself always leaves with a
+  // cleared counter, whatever the counter was, so it is decided as fixed.
+  function automatic branch_t resolve(input elem_ref_t dest, input logic fixed,
+                                      input logic fixed_take, input logic [LOOP_W-1:0] limit);
+    branch_t branch;
+    logic    self_loop;
+    self_loop         = (again_q[dest.elem] == dest);
+    branch            = '0;
+    branch.dest       = dest;
+    branch.again      = again_q[dest.elem];
+    branch.after      = next_q[dest.elem];
+    branch.zero_loop  = !dest.done && zero_loop[dest.elem];
+    branch.fixed      = fixed || self_loop;
+    branch.fixed_take = fixed_take && !self_loop;
+    branch.limit      = limit;
+    return branch;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      steps <= '0;
+      first <= '0;
+    end else begin
+      for (int e = 0; e < NUM_ELEMS; e++) begin
+        logic [LOOP_W-1:0] loop_count;
+        logic [LOOP_W-1:0] next_count;
+
+        // after a loop back the counter is one higher when the destination decides
+        loop_count = store_ctrl[again_q[e].elem].loop_count;
+        steps[e].loop <= resolve(again_q[e], loop_count == '0, 1'b0, loop_count - 1'b1);
+
+        // otherwise a looping element has just cleared the counter
+        next_count = store_ctrl[next_q[e].elem].loop_count;
+        steps[e].next <= resolve(next_q[e], store_ctrl[e].loop_en, next_count != '0, next_count);
+      end
+
+      // the first element never loops to an earlier one, so a looping
+      // zero-length first element only clears the counter
+      if (!scan_q[0].done && zero_loop[scan_q[0].elem]) begin
+        first <= next_q[scan_q[0].elem];
+      end else begin
+        first <= scan_q[0];
+      end
+    end
+  end
+
+endmodule
