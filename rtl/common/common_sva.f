@@ -1,0 +1,1 @@
+rtl/common/hmb_ram_sva.sv

@@ -10,7 +10,7 @@ interface hmb_chain_if;
   logic [NUM_CHAINS-1:0] tail;
   logic                  repair_done;
 
-  modport dist (
+  modport rdist (
     output shift,
     output head,
     input  tail,

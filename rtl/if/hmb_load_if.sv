@@ -21,7 +21,7 @@ interface hmb_load_if;
     input  rrf_ready
   );
 
-  modport dist (
+  modport rdist (
     input  req,
     output busy,
     output done,

@@ -1,0 +1,1 @@
+rtl/rdist/hmb_rdist_sva.sv

@@ -1,0 +1,1 @@
+rtl/rrf/hmb_rrf_sva.sv

@@ -1,0 +1,5 @@
+rtl/sched/hmb_sched_ffs.sv
+rtl/sched/hmb_sched_status.sv
+rtl/sched/hmb_sched_prep.sv
+rtl/sched/hmb_sched_slots.sv
+rtl/sched/hmb_sched.sv

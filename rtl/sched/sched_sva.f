@@ -1,0 +1,1 @@
+rtl/sched/hmb_sched_sva.sv

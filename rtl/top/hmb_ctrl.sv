@@ -47,7 +47,7 @@ module hmb_ctrl
 
   // test bus and chains
   hmb_tbus_if.ctrl           lanes,
-  hmb_chain_if.dist          chain
+  hmb_chain_if.rdist         chain
 );
 
   // ===========================================================================
@@ -169,7 +169,7 @@ module hmb_ctrl
     .rst_n  (rst_n),
     .fuse   (rrf_fuse.rrf),
     .ra2    (rrf_ra2.rrf),
-    .dist   (rrf_dist.rrf),
+    .rdist  (rrf_dist.rrf),
     .sched  (rrf_sched.rrf),
     .csr    (rrf_csr.rrf),
     .status (load.rrf)
@@ -178,7 +178,7 @@ module hmb_ctrl
   hmb_rdist u_rdist (
     .clk   (clk),
     .rst_n (rst_n),
-    .load  (load.dist),
+    .load  (load.rdist),
     .rrf   (rrf_dist.req_port),
     .chain (chain)
   );

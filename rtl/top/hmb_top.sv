@@ -106,7 +106,7 @@ module hmb_top
     .busy         (busy),
     .irq          (irq),
     .lanes        (lanes.ctrl),
-    .chain        (chain.dist)
+    .chain        (chain.rdist)
   );
 
   assign repair_done = chain.repair_done;

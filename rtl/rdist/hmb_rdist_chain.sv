@@ -1,0 +1,312 @@
+// =============================================================================
+// hmb_rdist_chain.sv : one repair chain streamer and check
+// =============================================================================
+
+module hmb_rdist_chain
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+#(
+    parameter int unsigned CHAIN = 0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // load control
+    input  logic start,
+    output logic finished,
+    output logic mismatch,
+
+    // word fetch
+    output logic                     fetch_req,
+    output logic      [COLLAR_W-1:0] fetch_addr,
+    input  logic                     fetch_take,
+    input  logic                     word_valid,
+    input  rrf_word_t                word,
+
+    // chain pins
+    output logic shift,
+    output logic head,
+    input  logic tail
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  localparam int unsigned LAST = chain_last(CHAIN);
+  localparam int unsigned LEN = CHAIN_LEN[CHAIN];
+  localparam int unsigned TOTAL = LEN + CHAIN_HDR_W;
+  localparam int unsigned COUNT_W = $clog2(TOTAL + 1);
+  localparam int unsigned HDR_IDX_W = $clog2(CHAIN_HDR_W);
+  localparam int unsigned BUF_DEPTH = 2;
+  localparam int unsigned FIELD_W = 4;
+  localparam logic [CHAIN_HDR_W-1:0] HEADER = CHAIN_HEADER | CHAIN_HDR_W'(CHAIN);
+
+  // ===========================================================================
+  // Load state
+  // ===========================================================================
+  logic               running;
+  logic [COUNT_W-1:0] count;
+  logic               in_header;
+  logic               count_end;
+  logic               shift_next;
+  logic               head_next;
+  logic               image_bit;
+  logic               tail_valid;
+  logic               tail_bit;
+  logic               finish;
+
+  assign in_header = (count < COUNT_W'(CHAIN_HDR_W));
+  assign count_end = (count == COUNT_W'(TOTAL));
+  assign finish    = running && count_end && !shift && !tail_valid;
+
+  // ===========================================================================
+  // Collar walk
+  // ===========================================================================
+  logic        [COLLAR_W-1:0] walk_id;
+  logic                       walk_more;
+  logic                       walk_skip;
+  logic                       walk_advance;
+  int unsigned                walk_prev;
+  logic        [         1:0] pending;
+  logic        [         1:0] buffered;
+
+  assign walk_skip = (desc_of(walk_id).img_len == '0);
+  assign walk_prev = chain_prev(int'(walk_id));
+  assign fetch_req = running && walk_more && !walk_skip && ((pending + buffered) < 2'(BUF_DEPTH));
+  assign fetch_addr = walk_id;
+  assign walk_advance = running && walk_more && (walk_skip || fetch_take);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_id   <= '0;
+      walk_more <= 1'b0;
+      pending   <= '0;
+    end else if (start) begin
+      walk_id   <= COLLAR_W'(LAST);
+      walk_more <= (LAST != NUM_COLLARS);
+      pending   <= '0;
+    end else begin
+      if (walk_advance) begin
+        walk_id   <= COLLAR_W'(walk_prev);
+        walk_more <= (walk_prev != NUM_COLLARS);
+      end
+      pending <= pending + 2'(fetch_take) - 2'(word_valid);
+    end
+  end
+
+  // ===========================================================================
+  // Word buffer
+  // ===========================================================================
+  // The collar ID is written when the read is taken and the word when it
+  // returns. Reads return in order and at most two are in the buffer or in
+  // flight, so the three pointers never pass each other.
+  logic      [BUF_DEPTH-1:0][COLLAR_W-1:0] entry_id;
+  rrf_word_t [BUF_DEPTH-1:0]               entry_word;
+  logic                                    take_ptr;
+  logic                                    write_ptr;
+  logic                                    read_ptr;
+  logic                                    buffer_pop;
+  logic      [ COLLAR_W-1:0]               buffer_id;
+  rrf_word_t                               buffer_word;
+
+  assign buffer_id   = entry_id[read_ptr];
+  assign buffer_word = entry_word[read_ptr];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      take_ptr  <= 1'b0;
+      write_ptr <= 1'b0;
+      read_ptr  <= 1'b0;
+      buffered  <= '0;
+    end else if (start) begin
+      take_ptr  <= 1'b0;
+      write_ptr <= 1'b0;
+      read_ptr  <= 1'b0;
+      buffered  <= '0;
+    end else begin
+      take_ptr  <= take_ptr ^ fetch_take;
+      write_ptr <= write_ptr ^ word_valid;
+      read_ptr  <= read_ptr ^ buffer_pop;
+      buffered  <= buffered + 2'(word_valid) - 2'(buffer_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_take) begin
+      entry_id[take_ptr] <= walk_id;
+    end
+    if (word_valid) begin
+      entry_word[write_ptr] <= word;
+    end
+  end
+
+  // ===========================================================================
+  // Image walker
+  // ===========================================================================
+  logic                        image_valid;
+  rrf_word_t                   image_word;
+  logic      [SPARE_CNT_W-1:0] image_rows;
+  logic      [SPARE_CNT_W-1:0] image_cols;
+  logic      [            3:0] image_row_bits;
+  logic      [            3:0] image_io_bits;
+  logic                        field_col;
+  logic      [    SPARE_W-1:0] field_index;
+  logic      [    FIELD_W-1:0] bit_pos;
+  logic                        field_valid;
+  logic      [      ROW_W-1:0] field_addr;
+  logic      [            3:0] field_width;
+  logic                        field_last_bit;
+  logic                        field_next_row;
+  logic                        field_next_col;
+  logic                        image_step;
+  logic                        image_end;
+  logic      [SPARE_CNT_W-1:0] head_rows;
+  logic      [SPARE_CNT_W-1:0] head_cols;
+  logic      [            3:0] head_row_bits;
+  logic      [            3:0] head_io_bits;
+
+  assign field_valid = field_col ? image_word.col[field_index].valid
+                                 : image_word.row[field_index].valid;
+  assign field_addr = field_col ? image_word.col[field_index].addr
+                                : image_word.row[field_index].addr;
+  assign field_width = field_col ? image_io_bits : image_row_bits;
+  assign field_last_bit = (bit_pos == field_width);
+  assign image_bit = (bit_pos == '0) ? field_valid : field_addr[bit_pos-1'b1];
+
+  assign field_next_row = !field_col && ((SPARE_CNT_W'(field_index) + 1'b1) < image_rows);
+  assign field_next_col = field_col ? ((SPARE_CNT_W'(field_index) + 1'b1) < image_cols)
+                                    : (image_cols != '0);
+  assign image_end = field_last_bit && !field_next_row && !field_next_col;
+
+  assign image_step = shift_next && !in_header;
+  assign buffer_pop = (buffered != '0) && (!image_valid || (image_step && image_end));
+  assign head_rows = desc_of(buffer_id).spare_rows;
+  assign head_cols = desc_of(buffer_id).spare_cols;
+  assign head_row_bits = desc_of(buffer_id).row_bits;
+  assign head_io_bits = desc_of(buffer_id).io_bits;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      image_valid <= 1'b0;
+      field_col   <= 1'b0;
+      field_index <= '0;
+      bit_pos     <= '0;
+    end else if (start) begin
+      image_valid <= 1'b0;
+      field_col   <= 1'b0;
+      field_index <= '0;
+      bit_pos     <= '0;
+    end else if (buffer_pop) begin
+      image_valid <= 1'b1;
+      field_col   <= (head_rows == '0);
+      field_index <= '0;
+      bit_pos     <= '0;
+    end else if (image_step) begin
+      if (!field_last_bit) begin
+        bit_pos <= bit_pos + 1'b1;
+      end else if (field_next_row) begin
+        field_index <= field_index + 1'b1;
+        bit_pos     <= '0;
+      end else if (field_next_col) begin
+        field_col   <= 1'b1;
+        field_index <= field_col ? field_index + 1'b1 : '0;
+        bit_pos     <= '0;
+      end else begin
+        image_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (buffer_pop) begin
+      image_word     <= buffer_word;
+      image_rows     <= head_rows;
+      image_cols     <= head_cols;
+      image_row_bits <= head_row_bits;
+      image_io_bits  <= head_io_bits;
+    end
+  end
+
+  // ===========================================================================
+  // Shift and head
+  // ===========================================================================
+  assign shift_next = running && !count_end && (in_header || image_valid);
+  assign head_next  = in_header ? HEADER[count[HDR_IDX_W-1:0]] : image_bit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running    <= 1'b0;
+      count      <= '0;
+      shift      <= 1'b0;
+      head       <= 1'b0;
+      tail_valid <= 1'b0;
+      tail_bit   <= 1'b0;
+    end else begin
+      if (start) begin
+        running <= 1'b1;
+        count   <= '0;
+      end else begin
+        if (finish) begin
+          running <= 1'b0;
+        end
+        count <= count + COUNT_W'(shift_next);
+      end
+      shift      <= shift_next;
+      head       <= shift_next ? head_next : 1'b0;
+      tail_valid <= shift;
+      tail_bit   <= shift ? tail : 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Chain check
+  // ===========================================================================
+  logic [         31:0] tail_crc;
+  logic [         31:0] expect_crc;
+  logic [         31:0] image_crc;
+  logic [         31:0] stored_crc;
+  logic                 stored_valid;
+  logic                 expect_header;
+  logic [HDR_IDX_W-1:0] expect_index;
+
+  assign expect_header = (count >= COUNT_W'(LEN));
+  assign expect_index  = HDR_IDX_W'(count - COUNT_W'(LEN));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tail_crc     <= '1;
+      expect_crc   <= '1;
+      image_crc    <= '1;
+      stored_crc   <= '1;
+      stored_valid <= 1'b0;
+      finished     <= 1'b0;
+      mismatch     <= 1'b0;
+    end else begin
+      finished <= finish;
+      if (start) begin
+        tail_crc   <= '1;
+        expect_crc <= stored_valid ? stored_crc : '1;
+        image_crc  <= '1;
+        mismatch   <= 1'b0;
+      end else begin
+        if (tail_valid) begin
+          tail_crc <= crc32_bit(tail_crc, tail_bit);
+        end
+        if (shift_next && expect_header) begin
+          expect_crc <= crc32_bit(expect_crc, HEADER[expect_index]);
+        end else if (shift_next && !stored_valid) begin
+          expect_crc <= crc32_bit(expect_crc, 1'b0);
+        end
+        if (image_step) begin
+          image_crc <= crc32_bit(image_crc, image_bit);
+        end
+        if (finish) begin
+          mismatch     <= (tail_crc != expect_crc);
+          stored_crc   <= image_crc;
+          stored_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
