@@ -1,0 +1,2 @@
+rtl/access/hmb_apb.sv
+rtl/access/hmb_csr.sv

@@ -1,0 +1,2 @@
+rtl/access/hmb_access_sva.sv
+rtl/access/hmb_csr_sva.sv

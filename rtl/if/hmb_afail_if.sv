@@ -3,23 +3,16 @@
 // =============================================================================
 
 interface hmb_afail_if #(
-  parameter int unsigned NUM_SLOTS = 8
+    parameter int unsigned NUM_SLOTS = 8
 );
   import hmb_pkg::*;
 
-  afail_t fail    [NUM_SLOTS];
-  logic   tag_err [NUM_SLOTS];
+  afail_t fail   [NUM_SLOTS];
+  logic   tag_err[NUM_SLOTS];
 
-  modport src (
-    output fail,
-    output tag_err
-  );
+  modport src(output fail, output tag_err);
 
-  modport dst (
-    input  fail
-  );
+  modport dst(input fail);
 
-  modport err (
-    input  tag_err
-  );
+  modport err(input tag_err);
 endinterface

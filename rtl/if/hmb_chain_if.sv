@@ -10,17 +10,7 @@ interface hmb_chain_if;
   logic [NUM_CHAINS-1:0] tail;
   logic                  repair_done;
 
-  modport rdist (
-    output shift,
-    output head,
-    input  tail,
-    output repair_done
-  );
+  modport rdist(output shift, output head, input tail, output repair_done);
 
-  modport chains (
-    input  shift,
-    input  head,
-    output tail,
-    input  repair_done
-  );
+  modport chains(input shift, input head, output tail, input repair_done);
 endinterface

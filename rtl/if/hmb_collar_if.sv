@@ -12,21 +12,21 @@ interface hmb_collar_if;
   logic  chain_so;
   logic  repair_done;
 
-  modport collar (
-    input  cmd,
-    output fail,
-    input  chain_shift,
-    input  chain_si,
-    output chain_so,
-    input  repair_done
+  modport collar(
+      input cmd,
+      output fail,
+      input chain_shift,
+      input chain_si,
+      output chain_so,
+      input repair_done
   );
 
-  modport top (
-    output cmd,
-    input  fail,
-    output chain_shift,
-    output chain_si,
-    input  chain_so,
-    output repair_done
+  modport top(
+      output cmd,
+      input fail,
+      output chain_shift,
+      output chain_si,
+      input chain_so,
+      output repair_done
   );
 endinterface

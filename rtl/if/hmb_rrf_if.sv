@@ -5,31 +5,31 @@
 interface hmb_rrf_if;
   import hmb_pkg::*;
 
-  logic                req;
-  logic                we;
-  logic [COLLAR_W-1:0] addr;
-  rrf_word_t           wdata;
-  logic                gnt;
-  logic                rvalid;
-  rrf_word_t           rdata;
+  logic                     req;
+  logic                     we;
+  logic      [COLLAR_W-1:0] addr;
+  rrf_word_t                wdata;
+  logic                     gnt;
+  logic                     rvalid;
+  rrf_word_t                rdata;
 
-  modport req_port (
-    output req,
-    output we,
-    output addr,
-    output wdata,
-    input  gnt,
-    input  rvalid,
-    input  rdata
+  modport req_port(
+      output req,
+      output we,
+      output addr,
+      output wdata,
+      input gnt,
+      input rvalid,
+      input rdata
   );
 
-  modport rrf (
-    input  req,
-    input  we,
-    input  addr,
-    input  wdata,
-    output gnt,
-    output rvalid,
-    output rdata
+  modport rrf(
+      input req,
+      input we,
+      input addr,
+      input wdata,
+      output gnt,
+      output rvalid,
+      output rdata
   );
 endinterface

@@ -8,22 +8,10 @@ interface hmb_uc_if;
   logic              we;
   logic [ELEM_W-1:0] elem;
   logic              word;
-  logic [31:0]       wdata;
-  logic [31:0]       rdata;
+  logic [      31:0] wdata;
+  logic [      31:0] rdata;
 
-  modport csr (
-    output we,
-    output elem,
-    output word,
-    output wdata,
-    input  rdata
-  );
+  modport csr(output we, output elem, output word, output wdata, input rdata);
 
-  modport seq (
-    input  we,
-    input  elem,
-    input  word,
-    input  wdata,
-    output rdata
-  );
+  modport seq(input we, input elem, input word, input wdata, output rdata);
 endinterface

@@ -7,46 +7,46 @@ package hmb_pkg;
   // ===========================================================================
   // Limits
   // ===========================================================================
-  localparam int unsigned MAX_COLLARS  = 256;
-  localparam int unsigned COLLAR_W     = 8;
-  localparam int unsigned MAX_SLOTS    = 8;
-  localparam int unsigned SLOT_W       = 3;
-  localparam int unsigned DATA_W       = 144;
-  localparam int unsigned SPARE_ROWS   = 4;
-  localparam int unsigned SPARE_COLS   = 4;
-  localparam int unsigned SPARE_W      = 2;
-  localparam int unsigned SPARE_CNT_W  = 3;
-  localparam int unsigned MEM_DW       = DATA_W + SPARE_COLS;
-  localparam int unsigned ADDR_W       = 14;
-  localparam int unsigned ROW_W        = 14;
-  localparam int unsigned ROWS_W       = 15;
-  localparam int unsigned MUX_W        = 4;
-  localparam int unsigned MUX_LOG_W    = 3;
-  localparam int unsigned IO_W         = 8;
-  localparam int unsigned WIDTH_W      = 8;
-  localparam int unsigned TAG_W        = 6;
-  localparam int unsigned HIST_DEPTH   = 64;
-  localparam int unsigned NUM_ELEMS    = 16;
-  localparam int unsigned ELEM_W       = 4;
-  localparam int unsigned MAX_OPS      = 8;
-  localparam int unsigned OP_W         = 3;
-  localparam int unsigned LOOP_W       = 8;
-  localparam int unsigned PAUSE_W      = 32;
-  localparam int unsigned WEIGHT_W     = 8;
-  localparam int unsigned BUDGET_W     = 12;
-  localparam int unsigned NUM_CHAINS   = 4;
-  localparam int unsigned CHAIN_W      = 2;
-  localparam int unsigned DIST_W       = 3;
-  localparam int unsigned MAX_DIST     = 6;
-  localparam int unsigned STORE_DEPTH  = 32;
-  localparam int unsigned STORE_W      = 5;
-  localparam int unsigned VER_W        = 8;
-  localparam int unsigned STATUS_W     = 4;
-  localparam int unsigned REG_AW       = 12;
+  localparam int unsigned MAX_COLLARS = 256;
+  localparam int unsigned COLLAR_W = 8;
+  localparam int unsigned MAX_SLOTS = 8;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned DATA_W = 144;
+  localparam int unsigned SPARE_ROWS = 4;
+  localparam int unsigned SPARE_COLS = 4;
+  localparam int unsigned SPARE_W = 2;
+  localparam int unsigned SPARE_CNT_W = 3;
+  localparam int unsigned MEM_DW = DATA_W + SPARE_COLS;
+  localparam int unsigned ADDR_W = 14;
+  localparam int unsigned ROW_W = 14;
+  localparam int unsigned ROWS_W = 15;
+  localparam int unsigned MUX_W = 4;
+  localparam int unsigned MUX_LOG_W = 3;
+  localparam int unsigned IO_W = 8;
+  localparam int unsigned WIDTH_W = 8;
+  localparam int unsigned TAG_W = 6;
+  localparam int unsigned HIST_DEPTH = 64;
+  localparam int unsigned NUM_ELEMS = 16;
+  localparam int unsigned ELEM_W = 4;
+  localparam int unsigned MAX_OPS = 8;
+  localparam int unsigned OP_W = 3;
+  localparam int unsigned LOOP_W = 8;
+  localparam int unsigned PAUSE_W = 32;
+  localparam int unsigned WEIGHT_W = 8;
+  localparam int unsigned BUDGET_W = 12;
+  localparam int unsigned NUM_CHAINS = 4;
+  localparam int unsigned CHAIN_W = 2;
+  localparam int unsigned DIST_W = 3;
+  localparam int unsigned MAX_DIST = 6;
+  localparam int unsigned STORE_DEPTH = 32;
+  localparam int unsigned STORE_W = 5;
+  localparam int unsigned VER_W = 8;
+  localparam int unsigned STATUS_W = 4;
+  localparam int unsigned REG_AW = 12;
   localparam int unsigned REPAIR_ROUNDS = 3;
-  localparam int unsigned CHAIN_HDR_W  = 32;
+  localparam int unsigned CHAIN_HDR_W = 32;
   localparam logic [31:0] CHAIN_HEADER = 32'h484D_4200;
-  localparam logic [31:0] HMB_ID       = 32'h484D_4201;
+  localparam logic [31:0] HMB_ID = 32'h484D_4201;
 
   // ===========================================================================
   // Test bus command
@@ -66,14 +66,14 @@ package hmb_pkg;
   } bg_e;
 
   typedef struct packed {
-    cmd_kind_e            kind;
-    logic                 write;
-    logic                 data;
-    bg_e                  bg;
-    logic                 row_par;
-    logic                 col_par;
-    logic [ADDR_W-1:0]    addr;
-    logic [TAG_W-1:0]     tag;
+    cmd_kind_e         kind;
+    logic              write;
+    logic              data;
+    bg_e               bg;
+    logic              row_par;
+    logic              col_par;
+    logic [ADDR_W-1:0] addr;
+    logic [TAG_W-1:0]  tag;
   } cmd_t;
 
   localparam int unsigned CMD_BITS = $bits(cmd_t);
@@ -82,88 +82,88 @@ package hmb_pkg;
   // Fail return word
   // ===========================================================================
   typedef struct packed {
-    logic                 valid;
-    logic                 last;
-    logic [COLLAR_W-1:0]  collar;
-    logic [TAG_W-1:0]     tag;
-    logic [DATA_W-1:0]    bits;
+    logic                valid;
+    logic                last;
+    logic [COLLAR_W-1:0] collar;
+    logic [TAG_W-1:0]    tag;
+    logic [DATA_W-1:0]   bits;
   } fail_t;
 
   // ===========================================================================
   // Operation history entry and attributed fail
   // ===========================================================================
   typedef struct packed {
-    logic [ROW_W-1:0]     row;
-    logic [MUX_W-1:0]     col;
-    logic [ELEM_W-1:0]    elem;
-    logic [OP_W-1:0]      op;
-    logic [LOOP_W-1:0]    loop;
+    logic [ROW_W-1:0]  row;
+    logic [MUX_W-1:0]  col;
+    logic [ELEM_W-1:0] elem;
+    logic [OP_W-1:0]   op;
+    logic [LOOP_W-1:0] loop;
   } hist_t;
 
   typedef struct packed {
-    logic                 valid;
-    logic                 last;
-    hist_t                where;
-    logic [DATA_W-1:0]    bits;
+    logic              valid;
+    logic              last;
+    hist_t             where;
+    logic [DATA_W-1:0] bits;
   } afail_t;
 
   // ===========================================================================
   // Microcode element
   // ===========================================================================
   typedef struct packed {
-    logic [7:0]           reserved2;
-    logic [7:0]           loop_count;
-    logic [4:0]           reserved1;
-    logic [ELEM_W-1:0]    loop_to;
-    logic                 loop_en;
-    logic                 pause;
-    logic                 last;
-    bg_e                  bg;
-    logic                 col_fast;
-    logic                 down;
+    logic [7:0]        reserved2;
+    logic [7:0]        loop_count;
+    logic [4:0]        reserved1;
+    logic [ELEM_W-1:0] loop_to;
+    logic              loop_en;
+    logic              pause;
+    logic              last;
+    bg_e               bg;
+    logic              col_fast;
+    logic              down;
   } uc_ctrl_t;
 
   typedef struct packed {
-    logic [12:0]          reserved0;
-    logic [OP_W-1:0]      last_op;
-    logic [MAX_OPS-1:0]   data;
-    logic [MAX_OPS-1:0]   write;
+    logic [12:0]        reserved0;
+    logic [OP_W-1:0]    last_op;
+    logic [MAX_OPS-1:0] data;
+    logic [MAX_OPS-1:0] write;
   } uc_ops_t;
 
   typedef struct packed {
-    uc_ctrl_t             ctrl;
-    logic [31:0]          ops;
+    uc_ctrl_t    ctrl;
+    logic [31:0] ops;
   } uc_elem_t;
 
   // ===========================================================================
   // Memory descriptor
   // ===========================================================================
   typedef struct packed {
-    logic [ROWS_W-1:0]    rows;
-    logic [MUX_LOG_W-1:0] mux_log2;
-    logic [WIDTH_W-1:0]   width;
-    logic [1:0]           read_lat;
-    logic [DIST_W-1:0]    distance;
+    logic [ROWS_W-1:0]      rows;
+    logic [MUX_LOG_W-1:0]   mux_log2;
+    logic [WIDTH_W-1:0]     width;
+    logic [1:0]             read_lat;
+    logic [DIST_W-1:0]      distance;
     logic [SPARE_CNT_W-1:0] spare_rows;
     logic [SPARE_CNT_W-1:0] spare_cols;
-    logic [ROW_W-1:0]     row_mask;
-    logic [MUX_W-1:0]     col_mask;
-    logic                 row_twist;
-    logic [WEIGHT_W-1:0]  weight;
-    logic [CHAIN_W-1:0]   chain;
-    logic [3:0]           row_bits;
-    logic [3:0]           io_bits;
-    logic [6:0]           img_len;
+    logic [ROW_W-1:0]       row_mask;
+    logic [MUX_W-1:0]       col_mask;
+    logic                   row_twist;
+    logic [WEIGHT_W-1:0]    weight;
+    logic [CHAIN_W-1:0]     chain;
+    logic [3:0]             row_bits;
+    logic [3:0]             io_bits;
+    logic [6:0]             img_len;
   } desc_t;
 
   // ===========================================================================
   // Repair register file word
   // ===========================================================================
   typedef struct packed {
-    logic                 valid;
-    logic                 fused;
-    logic                 fresh;
-    logic [ROW_W-1:0]     addr;
+    logic             valid;
+    logic             fused;
+    logic             fresh;
+    logic [ROW_W-1:0] addr;
   } spare_t;
 
   typedef struct packed {
@@ -177,32 +177,32 @@ package hmb_pkg;
   // Fault state handed from RA1 to RA2
   // ===========================================================================
   typedef struct packed {
-    logic                 valid;
-    logic                 single;
-    logic [ROW_W-1:0]     row;
-    logic [IO_W-1:0]      col;
+    logic             valid;
+    logic             single;
+    logic [ROW_W-1:0] row;
+    logic [IO_W-1:0]  col;
   } cell_t;
 
   typedef struct packed {
-    logic [VER_W-1:0]                   version;
-    logic                               final_state;
-    logic                               irreparable;
-    logic [COLLAR_W-1:0]                mem;
-    logic [SPARE_CNT_W-1:0]             rows_left;
-    logic [SPARE_CNT_W-1:0]             cols_left;
-    logic [SPARE_ROWS-1:0]              must_row_valid;
-    logic [SPARE_ROWS-1:0][ROW_W-1:0]   must_row;
-    logic [SPARE_COLS-1:0]              must_col_valid;
-    logic [SPARE_COLS-1:0][IO_W-1:0]    must_col;
-    cell_t [STORE_DEPTH-1:0]            cells;
+    logic [VER_W-1:0]                 version;
+    logic                             final_state;
+    logic                             irreparable;
+    logic [COLLAR_W-1:0]              mem;
+    logic [SPARE_CNT_W-1:0]           rows_left;
+    logic [SPARE_CNT_W-1:0]           cols_left;
+    logic [SPARE_ROWS-1:0]            must_row_valid;
+    logic [SPARE_ROWS-1:0][ROW_W-1:0] must_row;
+    logic [SPARE_COLS-1:0]            must_col_valid;
+    logic [SPARE_COLS-1:0][IO_W-1:0]  must_col;
+    cell_t [STORE_DEPTH-1:0]          cells;
   } fault_state_t;
 
   typedef struct packed {
-    logic                               irreparable;
-    logic [SPARE_ROWS-1:0]              row_valid;
-    logic [SPARE_ROWS-1:0][ROW_W-1:0]   row;
-    logic [SPARE_COLS-1:0]              col_valid;
-    logic [SPARE_COLS-1:0][IO_W-1:0]    col;
+    logic                             irreparable;
+    logic [SPARE_ROWS-1:0]            row_valid;
+    logic [SPARE_ROWS-1:0][ROW_W-1:0] row;
+    logic [SPARE_COLS-1:0]            col_valid;
+    logic [SPARE_COLS-1:0][IO_W-1:0]  col;
   } repair_t;
 
   // ===========================================================================
@@ -240,52 +240,52 @@ package hmb_pkg;
   // ===========================================================================
   // Register map
   // ===========================================================================
-  localparam logic [REG_AW-1:0] REG_ID          = 12'h000;
-  localparam logic [REG_AW-1:0] REG_CONFIG      = 12'h004;
-  localparam logic [REG_AW-1:0] REG_CMD         = 12'h008;
-  localparam logic [REG_AW-1:0] REG_CTRL        = 12'h00C;
-  localparam logic [REG_AW-1:0] REG_STATUS      = 12'h010;
-  localparam logic [REG_AW-1:0] REG_ERROR       = 12'h014;
-  localparam logic [REG_AW-1:0] REG_IRQ         = 12'h018;
-  localparam logic [REG_AW-1:0] REG_BUDGET      = 12'h01C;
-  localparam logic [REG_AW-1:0] REG_CNT_PASS    = 12'h020;
-  localparam logic [REG_AW-1:0] REG_CNT_FAIL    = 12'h024;
-  localparam logic [REG_AW-1:0] REG_CNT_REPAIR  = 12'h028;
-  localparam logic [REG_AW-1:0] REG_CNT_IRREP   = 12'h02C;
-  localparam logic [REG_AW-1:0] REG_CNT_TAGERR  = 12'h030;
-  localparam logic [REG_AW-1:0] REG_RUN_CYCLES  = 12'h034;
-  localparam logic [REG_AW-1:0] REG_ENABLE0     = 12'h040;
+  localparam logic [REG_AW-1:0] REG_ID = 12'h000;
+  localparam logic [REG_AW-1:0] REG_CONFIG = 12'h004;
+  localparam logic [REG_AW-1:0] REG_CMD = 12'h008;
+  localparam logic [REG_AW-1:0] REG_CTRL = 12'h00C;
+  localparam logic [REG_AW-1:0] REG_STATUS = 12'h010;
+  localparam logic [REG_AW-1:0] REG_ERROR = 12'h014;
+  localparam logic [REG_AW-1:0] REG_IRQ = 12'h018;
+  localparam logic [REG_AW-1:0] REG_BUDGET = 12'h01C;
+  localparam logic [REG_AW-1:0] REG_CNT_PASS = 12'h020;
+  localparam logic [REG_AW-1:0] REG_CNT_FAIL = 12'h024;
+  localparam logic [REG_AW-1:0] REG_CNT_REPAIR = 12'h028;
+  localparam logic [REG_AW-1:0] REG_CNT_IRREP = 12'h02C;
+  localparam logic [REG_AW-1:0] REG_CNT_TAGERR = 12'h030;
+  localparam logic [REG_AW-1:0] REG_RUN_CYCLES = 12'h034;
+  localparam logic [REG_AW-1:0] REG_ENABLE0 = 12'h040;
   localparam logic [REG_AW-1:0] REG_MEM_STATUS0 = 12'h080;
-  localparam logic [REG_AW-1:0] REG_UCODE0      = 12'h100;
-  localparam logic [REG_AW-1:0] REG_RRF_ADDR    = 12'h180;
-  localparam logic [REG_AW-1:0] REG_RRF_CMD     = 12'h184;
-  localparam logic [REG_AW-1:0] REG_RRF_DATA0   = 12'h190;
-  localparam logic [REG_AW-1:0] REG_RRF_FLAGS   = 12'h1A0;
+  localparam logic [REG_AW-1:0] REG_UCODE0 = 12'h100;
+  localparam logic [REG_AW-1:0] REG_RRF_ADDR = 12'h180;
+  localparam logic [REG_AW-1:0] REG_RRF_CMD = 12'h184;
+  localparam logic [REG_AW-1:0] REG_RRF_DATA0 = 12'h190;
+  localparam logic [REG_AW-1:0] REG_RRF_FLAGS = 12'h1A0;
 
   // CTRL fields
   localparam int unsigned CTRL_ABORT_STOP = 0;
-  localparam int unsigned CTRL_IRQ_EN     = 1;
+  localparam int unsigned CTRL_IRQ_EN = 1;
 
   // STATUS fields
-  localparam int unsigned STAT_BUSY        = 0;
-  localparam int unsigned STAT_STOPPED     = 1;
+  localparam int unsigned STAT_BUSY = 0;
+  localparam int unsigned STAT_STOPPED = 1;
   localparam int unsigned STAT_REPAIR_DONE = 2;
-  localparam int unsigned STAT_LOAD_ERROR  = 3;
-  localparam int unsigned STAT_RRF_READY   = 4;
+  localparam int unsigned STAT_LOAD_ERROR = 3;
+  localparam int unsigned STAT_RRF_READY = 4;
 
   // ERROR fields (write one to clear)
-  localparam int unsigned ERR_CMD        = 0;
-  localparam int unsigned ERR_WEIGHT     = 1;
-  localparam int unsigned ERR_TAG        = 2;
-  localparam int unsigned ERR_LOAD       = 3;
-  localparam int unsigned ERR_FUSE       = 4;
+  localparam int unsigned ERR_CMD = 0;
+  localparam int unsigned ERR_WEIGHT = 1;
+  localparam int unsigned ERR_TAG = 2;
+  localparam int unsigned ERR_LOAD = 3;
+  localparam int unsigned ERR_FUSE = 4;
 
   // ===========================================================================
   // Helpers
   // ===========================================================================
   function automatic logic [31:0] crc32_bit(input logic [31:0] crc, input logic bit_in);
     logic feedback;
-    feedback = crc[0] ^ bit_in;
+    feedback  = crc[0] ^ bit_in;
     crc32_bit = (crc >> 1) ^ (feedback ? 32'hEDB8_8320 : 32'h0000_0000);
   endfunction
 

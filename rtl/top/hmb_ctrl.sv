@@ -6,67 +6,67 @@ module hmb_ctrl
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-  parameter bit FAIL_LOG_EN = 1'b0,
-  parameter bit FUSE_EN     = 1'b0,
-  parameter bit TAP_EN      = 1'b0
+    parameter bit FAIL_LOG_EN = 1'b0,
+    parameter bit FUSE_EN     = 1'b0,
+    parameter bit TAP_EN      = 1'b0
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
+    input logic clk,
+    input logic rst_n,
 
-  // APB4 slave
-  input  logic               psel,
-  input  logic               penable,
-  input  logic               pwrite,
-  input  logic [REG_AW-1:0]  paddr,
-  input  logic [31:0]        pwdata,
-  input  logic [3:0]         pstrb,
-  input  logic [2:0]         pprot,
-  output logic [31:0]        prdata,
-  output logic               pready,
-  output logic               pslverr,
+    // APB4 slave
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [REG_AW-1:0] paddr,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    input  logic [       2:0] pprot,
+    output logic [      31:0] prdata,
+    output logic              pready,
+    output logic              pslverr,
 
-  // IEEE 1149.1 TAP
-  input  logic               tck,
-  input  logic               trst_n,
-  input  logic               tms,
-  input  logic               tdi,
-  output logic               tdo,
-  output logic               tdo_en,
+    // IEEE 1149.1 TAP
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
 
-  // eFuse macro
-  output logic [FUSE_AW-1:0] efuse_addr,
-  output logic               efuse_sense,
-  input  logic               efuse_rvalid,
-  input  logic [31:0]        efuse_rdata,
-  output logic               efuse_prog,
-  output logic [4:0]         efuse_bit,
+    // eFuse macro
+    output logic [FUSE_AW-1:0] efuse_addr,
+    output logic               efuse_sense,
+    input  logic               efuse_rvalid,
+    input  logic [       31:0] efuse_rdata,
+    output logic               efuse_prog,
+    output logic [        4:0] efuse_bit,
 
-  // status
-  output logic               busy,
-  output logic               irq,
+    // status
+    output logic busy,
+    output logic irq,
 
-  // test bus and chains
-  hmb_tbus_if.ctrl           lanes,
-  hmb_chain_if.rdist         chain
+    // test bus and chains
+    hmb_tbus_if.ctrl   lanes,
+    hmb_chain_if.rdist chain
 );
 
   // ===========================================================================
   // Internal buses
   // ===========================================================================
-  hmb_reg_if                          apb_reg ();
-  hmb_reg_if                          tap_reg ();
-  hmb_run_if                          run ();
-  hmb_uc_if                           uc ();
-  hmb_slot_if  #(.NUM_SLOTS(NUM_SLOTS)) slot ();
+  hmb_reg_if apb_reg ();
+  hmb_reg_if tap_reg ();
+  hmb_run_if run ();
+  hmb_uc_if uc ();
+  hmb_slot_if #(.NUM_SLOTS(NUM_SLOTS)) slot ();
   hmb_afail_if #(.NUM_SLOTS(NUM_SLOTS)) afail ();
   hmb_fault_if #(.NUM_SLOTS(NUM_SLOTS)) fault ();
-  hmb_report_if                       report ();
-  hmb_load_if                         load ();
-  hmb_rrf_if                          rrf_fuse ();
-  hmb_rrf_if                          rrf_ra2 ();
-  hmb_rrf_if                          rrf_dist ();
-  hmb_rrf_if                          rrf_sched ();
-  hmb_rrf_if                          rrf_csr ();
+  hmb_report_if report ();
+  hmb_load_if load ();
+  hmb_rrf_if rrf_fuse ();
+  hmb_rrf_if rrf_ra2 ();
+  hmb_rrf_if rrf_dist ();
+  hmb_rrf_if rrf_sched ();
+  hmb_rrf_if rrf_csr ();
 
   assign busy = run.busy;
 
@@ -74,19 +74,19 @@ module hmb_ctrl
   // Access unit
   // ===========================================================================
   hmb_apb u_apb (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .psel    (psel),
-    .penable (penable),
-    .pwrite  (pwrite),
-    .paddr   (paddr),
-    .pwdata  (pwdata),
-    .pstrb   (pstrb),
-    .pprot   (pprot),
-    .prdata  (prdata),
-    .pready  (pready),
-    .pslverr (pslverr),
-    .regs    (apb_reg.master)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .regs   (apb_reg.master)
   );
 
   // TAP not present in this release
@@ -99,42 +99,42 @@ module hmb_ctrl
   assign tdo_en        = 1'b0;
 
   hmb_csr #(
-    .FAIL_LOG_EN (FAIL_LOG_EN),
-    .FUSE_EN     (FUSE_EN),
-    .TAP_EN      (TAP_EN)
+      .FAIL_LOG_EN(FAIL_LOG_EN),
+      .FUSE_EN    (FUSE_EN),
+      .TAP_EN     (TAP_EN)
   ) u_csr (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .apb     (apb_reg.slave),
-    .tap     (tap_reg.slave),
-    .run     (run.csr),
-    .uc      (uc.csr),
-    .rrf     (rrf_csr.req_port),
-    .load    (load.mon),
-    .tag_err (afail.err),
-    .irq     (irq)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .apb    (apb_reg.slave),
+      .tap    (tap_reg.slave),
+      .run    (run.csr),
+      .uc     (uc.csr),
+      .rrf    (rrf_csr.req_port),
+      .load   (load.mon),
+      .tag_err(afail.err),
+      .irq    (irq)
   );
 
   // ===========================================================================
   // Scheduler and slots
   // ===========================================================================
   hmb_sched u_sched (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .run    (run.sched),
-    .slot   (slot.sched),
-    .report (report.sched),
-    .rrf    (rrf_sched.req_port),
-    .load   (load.sched)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run.sched),
+      .slot  (slot.sched),
+      .report(report.sched),
+      .rrf   (rrf_sched.req_port),
+      .load  (load.sched)
   );
 
   hmb_seq u_seq (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .uc    (uc.seq),
-    .slot  (slot.seq),
-    .lanes (lanes),
-    .afail (afail.src)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .uc   (uc.seq),
+      .slot (slot.seq),
+      .lanes(lanes),
+      .afail(afail.src)
   );
 
   // ===========================================================================
@@ -142,45 +142,45 @@ module hmb_ctrl
   // ===========================================================================
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_ra1
     hmb_ra1 #(
-      .SLOT (s)
+        .SLOT(s)
     ) u_ra1 (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .slot  (slot.ra1),
-      .afail (afail.dst),
-      .fault (fault.ra1)
+        .clk  (clk),
+        .rst_n(rst_n),
+        .slot (slot.ra1),
+        .afail(afail.dst),
+        .fault(fault.ra1)
     );
   end
 
   hmb_ra2 u_ra2 (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .slot   (slot.ra2),
-    .fault  (fault.ra2),
-    .report (report.ra2),
-    .rrf    (rrf_ra2.req_port)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .slot  (slot.ra2),
+      .fault (fault.ra2),
+      .report(report.ra2),
+      .rrf   (rrf_ra2.req_port)
   );
 
   // ===========================================================================
   // Repair storage and distribution
   // ===========================================================================
   hmb_rrf u_rrf (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .fuse   (rrf_fuse.rrf),
-    .ra2    (rrf_ra2.rrf),
-    .rdist  (rrf_dist.rrf),
-    .sched  (rrf_sched.rrf),
-    .csr    (rrf_csr.rrf),
-    .status (load.rrf)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .fuse  (rrf_fuse.rrf),
+      .ra2   (rrf_ra2.rrf),
+      .rdist (rrf_dist.rrf),
+      .sched (rrf_sched.rrf),
+      .csr   (rrf_csr.rrf),
+      .status(load.rrf)
   );
 
   hmb_rdist u_rdist (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .load  (load.rdist),
-    .rrf   (rrf_dist.req_port),
-    .chain (chain)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .load (load.rdist),
+      .rrf  (rrf_dist.req_port),
+      .chain(chain)
   );
 
   // fuse controller not present in this release

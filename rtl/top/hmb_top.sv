@@ -6,65 +6,65 @@ module hmb_top
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-  parameter bit FAIL_LOG_EN = 1'b0,
-  parameter bit FUSE_EN     = 1'b0,
-  parameter bit TAP_EN      = 1'b0
+    parameter bit FAIL_LOG_EN = 1'b0,
+    parameter bit FUSE_EN     = 1'b0,
+    parameter bit TAP_EN      = 1'b0
 ) (
-  // clock and reset
-  input  logic                                     clk,
-  input  logic                                     rst_n,
+    // clock and reset
+    input logic clk,
+    input logic rst_n,
 
-  // APB4 slave
-  input  logic                                     psel,
-  input  logic                                     penable,
-  input  logic                                     pwrite,
-  input  logic [REG_AW-1:0]                        paddr,
-  input  logic [31:0]                              pwdata,
-  input  logic [3:0]                               pstrb,
-  input  logic [2:0]                               pprot,
-  output logic [31:0]                              prdata,
-  output logic                                     pready,
-  output logic                                     pslverr,
+    // APB4 slave
+    input  logic              psel,
+    input  logic              penable,
+    input  logic              pwrite,
+    input  logic [REG_AW-1:0] paddr,
+    input  logic [      31:0] pwdata,
+    input  logic [       3:0] pstrb,
+    input  logic [       2:0] pprot,
+    output logic [      31:0] prdata,
+    output logic              pready,
+    output logic              pslverr,
 
-  // IEEE 1149.1 TAP
-  input  logic                                     tck,
-  input  logic                                     trst_n,
-  input  logic                                     tms,
-  input  logic                                     tdi,
-  output logic                                     tdo,
-  output logic                                     tdo_en,
+    // IEEE 1149.1 TAP
+    input  logic tck,
+    input  logic trst_n,
+    input  logic tms,
+    input  logic tdi,
+    output logic tdo,
+    output logic tdo_en,
 
-  // eFuse macro
-  output logic [FUSE_AW-1:0]                       efuse_addr,
-  output logic                                     efuse_sense,
-  input  logic                                     efuse_rvalid,
-  input  logic [31:0]                              efuse_rdata,
-  output logic                                     efuse_prog,
-  output logic [4:0]                               efuse_bit,
+    // eFuse macro
+    output logic [FUSE_AW-1:0] efuse_addr,
+    output logic               efuse_sense,
+    input  logic               efuse_rvalid,
+    input  logic [       31:0] efuse_rdata,
+    output logic               efuse_prog,
+    output logic [        4:0] efuse_bit,
 
-  // status
-  output logic                                     repair_done,
-  output logic                                     busy,
-  output logic                                     irq,
+    // status
+    output logic repair_done,
+    output logic busy,
+    output logic irq,
 
-  // functional ports, one per collar
-  input  logic [NUM_COLLARS-1:0]                   func_req,
-  input  logic [NUM_COLLARS-1:0]                   func_we,
-  input  logic [NUM_COLLARS-1:0][PORT_AW-1:0]      func_addr,
-  input  logic [NUM_COLLARS-1:0][PORT_DW-1:0]      func_wdata,
-  input  logic [NUM_COLLARS-1:0][PORT_DW-1:0]      func_wmask,
-  output logic [NUM_COLLARS-1:0][PORT_DW-1:0]      func_rdata,
-  output logic [NUM_COLLARS-1:0]                   func_busy,
+    // functional ports, one per collar
+    input  logic [NUM_COLLARS-1:0]              func_req,
+    input  logic [NUM_COLLARS-1:0]              func_we,
+    input  logic [NUM_COLLARS-1:0][PORT_AW-1:0] func_addr,
+    input  logic [NUM_COLLARS-1:0][PORT_DW-1:0] func_wdata,
+    input  logic [NUM_COLLARS-1:0][PORT_DW-1:0] func_wmask,
+    output logic [NUM_COLLARS-1:0][PORT_DW-1:0] func_rdata,
+    output logic [NUM_COLLARS-1:0]              func_busy,
 
-  // SRAM macro ports, one per collar
-  output logic [NUM_COLLARS-1:0]                   mem_req,
-  output logic [NUM_COLLARS-1:0]                   mem_we,
-  output logic [NUM_COLLARS-1:0][PORT_AW-1:0]      mem_addr,
-  output logic [NUM_COLLARS-1:0]                   mem_spare_row_en,
-  output logic [NUM_COLLARS-1:0][SPARE_W-1:0]      mem_spare_row,
-  output logic [NUM_COLLARS-1:0][PORT_MDW-1:0]     mem_wdata,
-  output logic [NUM_COLLARS-1:0][PORT_MDW-1:0]     mem_wmask,
-  input  logic [NUM_COLLARS-1:0][PORT_MDW-1:0]     mem_rdata
+    // SRAM macro ports, one per collar
+    output logic [NUM_COLLARS-1:0]               mem_req,
+    output logic [NUM_COLLARS-1:0]               mem_we,
+    output logic [NUM_COLLARS-1:0][ PORT_AW-1:0] mem_addr,
+    output logic [NUM_COLLARS-1:0]               mem_spare_row_en,
+    output logic [NUM_COLLARS-1:0][ SPARE_W-1:0] mem_spare_row,
+    output logic [NUM_COLLARS-1:0][PORT_MDW-1:0] mem_wdata,
+    output logic [NUM_COLLARS-1:0][PORT_MDW-1:0] mem_wmask,
+    input  logic [NUM_COLLARS-1:0][PORT_MDW-1:0] mem_rdata
 );
 
   // ===========================================================================
@@ -75,38 +75,38 @@ module hmb_top
   hmb_chain_if chain ();
 
   hmb_ctrl #(
-    .FAIL_LOG_EN (FAIL_LOG_EN),
-    .FUSE_EN     (FUSE_EN),
-    .TAP_EN      (TAP_EN)
+      .FAIL_LOG_EN(FAIL_LOG_EN),
+      .FUSE_EN    (FUSE_EN),
+      .TAP_EN     (TAP_EN)
   ) u_ctrl (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (pprot),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .tck          (tck),
-    .trst_n       (trst_n),
-    .tms          (tms),
-    .tdi          (tdi),
-    .tdo          (tdo),
-    .tdo_en       (tdo_en),
-    .efuse_addr   (efuse_addr),
-    .efuse_sense  (efuse_sense),
-    .efuse_rvalid (efuse_rvalid),
-    .efuse_rdata  (efuse_rdata),
-    .efuse_prog   (efuse_prog),
-    .efuse_bit    (efuse_bit),
-    .busy         (busy),
-    .irq          (irq),
-    .lanes        (lanes.ctrl),
-    .chain        (chain.rdist)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .psel        (psel),
+      .penable     (penable),
+      .pwrite      (pwrite),
+      .paddr       (paddr),
+      .pwdata      (pwdata),
+      .pstrb       (pstrb),
+      .pprot       (pprot),
+      .prdata      (prdata),
+      .pready      (pready),
+      .pslverr     (pslverr),
+      .tck         (tck),
+      .trst_n      (trst_n),
+      .tms         (tms),
+      .tdi         (tdi),
+      .tdo         (tdo),
+      .tdo_en      (tdo_en),
+      .efuse_addr  (efuse_addr),
+      .efuse_sense (efuse_sense),
+      .efuse_rvalid(efuse_rvalid),
+      .efuse_rdata (efuse_rdata),
+      .efuse_prog  (efuse_prog),
+      .efuse_bit   (efuse_bit),
+      .busy        (busy),
+      .irq         (irq),
+      .lanes       (lanes.ctrl),
+      .chain       (chain.rdist)
   );
 
   assign repair_done = chain.repair_done;
@@ -115,10 +115,10 @@ module hmb_top
   // Test bus
   // ===========================================================================
   hmb_tbus u_tbus (
-    .clk   (clk),
-    .rst_n (rst_n),
-    .lanes (lanes.bus),
-    .hops  (hops.bus)
+      .clk  (clk),
+      .rst_n(rst_n),
+      .lanes(lanes.bus),
+      .hops (hops.bus)
   );
 
   // ===========================================================================
@@ -145,27 +145,27 @@ module hmb_top
     end
 
     hmb_collar #(
-      .ID   (c),
-      .DESC (DESC)
+        .ID  (c),
+        .DESC(DESC)
     ) u_collar (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .bus              (cbus.collar),
-      .func_req         (func_req[c]),
-      .func_we          (func_we[c]),
-      .func_addr        (func_addr[c]),
-      .func_wdata       (func_wdata[c]),
-      .func_wmask       (func_wmask[c]),
-      .func_rdata       (func_rdata[c]),
-      .func_busy        (func_busy[c]),
-      .mem_req          (mem_req[c]),
-      .mem_we           (mem_we[c]),
-      .mem_addr         (mem_addr[c]),
-      .mem_spare_row_en (mem_spare_row_en[c]),
-      .mem_spare_row    (mem_spare_row[c]),
-      .mem_wdata        (mem_wdata[c]),
-      .mem_wmask        (mem_wmask[c]),
-      .mem_rdata        (mem_rdata[c])
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .bus             (cbus.collar),
+        .func_req        (func_req[c]),
+        .func_we         (func_we[c]),
+        .func_addr       (func_addr[c]),
+        .func_wdata      (func_wdata[c]),
+        .func_wmask      (func_wmask[c]),
+        .func_rdata      (func_rdata[c]),
+        .func_busy       (func_busy[c]),
+        .mem_req         (mem_req[c]),
+        .mem_we          (mem_we[c]),
+        .mem_addr        (mem_addr[c]),
+        .mem_spare_row_en(mem_spare_row_en[c]),
+        .mem_spare_row   (mem_spare_row[c]),
+        .mem_wdata       (mem_wdata[c]),
+        .mem_wmask       (mem_wmask[c]),
+        .mem_rdata       (mem_rdata[c])
     );
   end
 

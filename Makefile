@@ -1,0 +1,95 @@
+# =============================================================================
+# Makefile : lint, elaboration and test entry points
+# =============================================================================
+
+BUILDS     := test pnr load full
+TOP        := hmb_top
+BUILD_DIR  := build
+VENV       := $(BUILD_DIR)/venv
+PYTHON     := $(CURDIR)/$(VENV)/bin/python
+HOST_PY    := python3
+
+VERILATOR  := verilator
+SLANG      := slang
+YOSYS      := yosys
+VERIBLE    := verible-verilog-format
+
+# -----------------------------------------------------------------------------
+# Sources
+# -----------------------------------------------------------------------------
+# The generated build packages follow the generator's layout, not Verible's.
+FORMAT_SOURCES = $(sort $(filter-out rtl/build/%,$(shell find rtl -name '*.sv')))
+
+TEST_CMD   = $(PYTHON) -m pytest dv
+
+LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
+LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
+ELAB           := $(addprefix elab-,$(BUILDS))
+
+.PHONY: help lint lint-verilator lint-slang lint-sva lint-format format elab test venv clean \
+	$(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
+
+help:
+	@echo "Targets:"
+	@echo "  lint    Verilator -Wall and slang on every build, SVA checkers, Verible format check"
+	@echo "  elab    Yosys elaboration of every build, no latch, loop, undriven or multiple driver"
+	@echo "  test    testbench regression ($(TEST_CMD))"
+	@echo "  format  rewrite the RTL in Verible format"
+	@echo "  venv    Python environment in $(VENV) from dv/requirements.txt"
+	@echo "  clean   remove $(BUILD_DIR)"
+	@echo "Builds: $(BUILDS)"
+
+# -----------------------------------------------------------------------------
+# Lint
+# -----------------------------------------------------------------------------
+lint: lint-verilator lint-slang lint-sva lint-format
+
+lint-verilator: $(LINT_VERILATOR)
+
+lint-slang: $(LINT_SLANG)
+
+$(LINT_VERILATOR): lint-verilator-%:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/hmb.vlt -f rtl/hmb_$*.f
+
+$(LINT_SLANG): lint-slang-%:
+	$(SLANG) -f rtl/lint/slang.f --top $(TOP) -f rtl/hmb_$*.f
+
+# bound checkers on the test build
+lint-sva:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/hmb.vlt -f rtl/hmb_test.f -f rtl/hmb_sva.f
+	$(SLANG) -f rtl/lint/slang.f --top $(TOP) -f rtl/hmb_test.f -f rtl/hmb_sva.f
+
+# --inplace is required for a file list, --verify keeps the files untouched
+lint-format:
+	$(VERIBLE) --verify --inplace --failsafe_success=false $(FORMAT_SOURCES)
+
+format:
+	$(VERIBLE) --inplace --failsafe_success=false $(FORMAT_SOURCES)
+
+# -----------------------------------------------------------------------------
+# Elaboration
+# -----------------------------------------------------------------------------
+elab: $(ELAB)
+
+$(ELAB): elab-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	HMB_BUILD=$* TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+
+# -----------------------------------------------------------------------------
+# Test
+# -----------------------------------------------------------------------------
+test:
+	$(TEST_CMD)
+
+venv: $(VENV)/.installed
+
+$(VENV)/.installed: dv/requirements.txt
+	$(HOST_PY) -m venv $(VENV)
+	$(VENV)/bin/pip install --quiet -r dv/requirements.txt
+	touch $@
+
+clean:
+	rm -rf $(BUILD_DIR)
+
+# Testbench makefiles set TEST_CMD or add their own targets.
+-include $(wildcard dv/*.mk)

@@ -1,0 +1,587 @@
+// =============================================================================
+// hmb_csr.sv : register file and command decode
+// =============================================================================
+
+module hmb_csr
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+#(
+    parameter bit FAIL_LOG_EN = 1'b0,
+    parameter bit FUSE_EN     = 1'b0,
+    parameter bit TAP_EN      = 1'b0
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register bus slaves
+    hmb_reg_if.slave apb,
+    hmb_reg_if.slave tap,
+
+    // controller
+    hmb_run_if.csr      run,
+    hmb_uc_if.csr       uc,
+    hmb_rrf_if.req_port rrf,
+    hmb_load_if.mon     load,
+    hmb_afail_if.err    tag_err,
+
+    output logic irq
+);
+
+  // ===========================================================================
+  // Geometry
+  // ===========================================================================
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned STRB_W = WORD_W / 8;
+  localparam int unsigned INDEX_W = REG_AW - 2;
+  localparam int unsigned NUM_SPARES = SPARE_ROWS + SPARE_COLS;
+  localparam int unsigned FIELD_W = WORD_W / 2;
+  localparam int unsigned CNT_W = 16;
+  localparam int unsigned ERR_W = ERR_FUSE + 1;
+  localparam int unsigned TAG_COUNT_W = $clog2(NUM_SLOTS + 1);
+  localparam int unsigned RRF_OP_W = 8;
+  localparam int unsigned ENTRY_W = 5;
+
+  // CONFIG fields
+  localparam int unsigned CFG_COLLARS = 0;
+  localparam int unsigned CFG_SLOTS = 9;
+  localparam int unsigned CFG_FAIL_LOG = 16;
+  localparam int unsigned CFG_FUSE = 17;
+  localparam int unsigned CFG_TAP = 18;
+
+  localparam logic [WORD_W-1:0] CONFIG_VALUE = (NUM_COLLARS << CFG_COLLARS)
+      | (NUM_SLOTS << CFG_SLOTS) | (WORD_W'(FAIL_LOG_EN) << CFG_FAIL_LOG)
+      | (WORD_W'(FUSE_EN) << CFG_FUSE) | (WORD_W'(TAP_EN) << CFG_TAP);
+
+  // RRF_CMD codes
+  localparam logic [RRF_OP_W-1:0] RRF_OP_READ = 8'd1;
+  localparam logic [RRF_OP_W-1:0] RRF_OP_WRITE = 8'd2;
+
+  localparam logic [BUDGET_W-1:0] BUDGET_RESET = '1;
+
+  // collars that exist in this build
+  localparam int unsigned STATUS_BITS = MAX_COLLARS * STATUS_W;
+  localparam int unsigned ABSENT = MAX_COLLARS - NUM_COLLARS;
+  localparam logic [MAX_COLLARS-1:0] COLLAR_MASK = {MAX_COLLARS{1'b1}} >> ABSENT;
+  localparam logic [STATUS_BITS-1:0] STATUS_MASK = {STATUS_BITS{1'b1}} >> (ABSENT * STATUS_W);
+
+  // word indexes of single registers
+  localparam logic [INDEX_W-1:0] IDX_ID = REG_ID[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CONFIG = REG_CONFIG[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CMD = REG_CMD[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CTRL = REG_CTRL[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_STATUS = REG_STATUS[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_ERROR = REG_ERROR[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_IRQ = REG_IRQ[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_BUDGET = REG_BUDGET[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CNT_PASS = REG_CNT_PASS[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CNT_FAIL = REG_CNT_FAIL[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CNT_REPAIR = REG_CNT_REPAIR[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CNT_IRREP = REG_CNT_IRREP[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_CNT_TAGERR = REG_CNT_TAGERR[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_RUN_CYCLES = REG_RUN_CYCLES[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_RRF_ADDR = REG_RRF_ADDR[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_RRF_CMD = REG_RRF_CMD[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_RRF_FLAGS = REG_RRF_FLAGS[REG_AW-1:2];
+
+  // ===========================================================================
+  // Types
+  // ===========================================================================
+  typedef enum logic [4:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_CONFIG,
+    SEL_CMD,
+    SEL_CTRL,
+    SEL_STATUS,
+    SEL_ERROR,
+    SEL_IRQ,
+    SEL_BUDGET,
+    SEL_CNT_PASS,
+    SEL_CNT_FAIL,
+    SEL_CNT_REPAIR,
+    SEL_CNT_IRREP,
+    SEL_CNT_TAGERR,
+    SEL_RUN_CYCLES,
+    SEL_ENABLE,
+    SEL_MEM_STATUS,
+    SEL_UC,
+    SEL_RRF_ADDR,
+    SEL_RRF_CMD,
+    SEL_RRF_DATA,
+    SEL_RRF_FLAGS
+  } reg_sel_e;
+
+  typedef enum logic [1:0] {
+    RRF_IDLE,
+    RRF_REQUEST,
+    RRF_READ
+  } rrf_state_e;
+
+  typedef spare_t [NUM_SPARES-1:0] spare_array_t;
+
+  // ===========================================================================
+  // Helpers
+  // ===========================================================================
+  function automatic reg_sel_e decode(input logic [INDEX_W-1:0] index);
+    case (index)
+      IDX_ID:         return SEL_ID;
+      IDX_CONFIG:     return SEL_CONFIG;
+      IDX_CMD:        return SEL_CMD;
+      IDX_CTRL:       return SEL_CTRL;
+      IDX_STATUS:     return SEL_STATUS;
+      IDX_ERROR:      return SEL_ERROR;
+      IDX_IRQ:        return SEL_IRQ;
+      IDX_BUDGET:     return SEL_BUDGET;
+      IDX_CNT_PASS:   return SEL_CNT_PASS;
+      IDX_CNT_FAIL:   return SEL_CNT_FAIL;
+      IDX_CNT_REPAIR: return SEL_CNT_REPAIR;
+      IDX_CNT_IRREP:  return SEL_CNT_IRREP;
+      IDX_CNT_TAGERR: return SEL_CNT_TAGERR;
+      IDX_RUN_CYCLES: return SEL_RUN_CYCLES;
+      IDX_RRF_ADDR:   return SEL_RRF_ADDR;
+      IDX_RRF_CMD:    return SEL_RRF_CMD;
+      IDX_RRF_FLAGS:  return SEL_RRF_FLAGS;
+      default: begin
+        if (index[INDEX_W-1:3] == REG_ENABLE0[REG_AW-1:5]) return SEL_ENABLE;
+        if (index[INDEX_W-1:5] == REG_MEM_STATUS0[REG_AW-1:7]) return SEL_MEM_STATUS;
+        if (index[INDEX_W-1:5] == REG_UCODE0[REG_AW-1:7]) return SEL_UC;
+        if (index[INDEX_W-1:2] == REG_RRF_DATA0[REG_AW-1:4]) return SEL_RRF_DATA;
+        return SEL_NONE;
+      end
+    endcase
+  endfunction
+
+  function automatic logic [WORD_W-1:0] strobe_mask(input logic [STRB_W-1:0] strb);
+    logic [WORD_W-1:0] mask;
+    for (int b = 0; b < STRB_W; b++) begin
+      mask[8*b+:8] = {8{strb[b]}};
+    end
+    return mask;
+  endfunction
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+  // Each slave keeps req high in the cycle of its ack, so a slave is never
+  // taken while its ack is out. APB wins a tie and the TAP is taken in the
+  // following cycle.
+  logic                   apb_ack_q;
+  logic                   tap_ack_q;
+  logic                   apb_take;
+  logic                   tap_take;
+  logic                   take;
+  logic                   rrf_busy;
+  logic                   req_write;
+  logic     [ REG_AW-1:0] req_addr;
+  logic     [ WORD_W-1:0] req_wdata;
+  logic     [ STRB_W-1:0] req_wstrb;
+  logic     [ WORD_W-1:0] req_mask;
+  logic     [ENTRY_W-1:0] req_entry;
+  reg_sel_e               req_sel;
+  logic                   apb_hold;
+  logic                   tap_hold;
+
+  // RRF_ADDR up to RRF_FLAGS wait while an RRF_CMD access runs
+  assign apb_hold  = rrf_busy & (apb.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]);
+  assign tap_hold  = rrf_busy & (tap.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]);
+
+  assign apb_take  = apb.req & ~apb_ack_q & ~apb_hold;
+  assign tap_take  = tap.req & ~tap_ack_q & ~tap_hold & ~apb_take;
+  assign take      = apb_take | tap_take;
+
+  assign req_write = apb_take ? apb.write : tap.write;
+  assign req_addr  = apb_take ? apb.addr : tap.addr;
+  assign req_wdata = apb_take ? apb.wdata : tap.wdata;
+  assign req_wstrb = apb_take ? apb.wstrb : tap.wstrb;
+  assign req_mask  = strobe_mask(req_wstrb);
+  assign req_entry = req_addr[2+:ENTRY_W];
+  assign req_sel   = decode(req_addr[REG_AW-1:2]);
+
+  // ===========================================================================
+  // Register state
+  // ===========================================================================
+  logic                                         ctrl_abort_stop_q;
+  logic                                         ctrl_irq_en_q;
+  logic         [      ERR_W-1:0]               error_q;
+  logic                                         irq_done_q;
+  logic         [   BUDGET_W-1:0]               budget_q;
+  logic         [MAX_COLLARS-1:0]               enable_q;
+  logic                                         cmd_valid_q;
+  opcode_e                                      cmd_q;
+  logic         [  NUM_SLOTS-1:0]               tag_err_q;
+  logic         [      CNT_W-1:0]               cnt_tagerr_q;
+  logic                                         load_error_q;
+  logic                                         load_busy_q;
+  logic         [   COLLAR_W-1:0]               rrf_addr_q;
+  spare_array_t                                 spare_q;
+  rrf_state_e                                   rrf_state_q;
+  logic                                         rrf_we_q;
+
+  // ===========================================================================
+  // Read decode and access rules
+  // ===========================================================================
+  logic         [     WORD_W-1:0]               rd_data;
+  logic                                         read_only;
+  logic                                         idle_only;
+  logic                                         req_err;
+  logic                                         write_en;
+  logic         [MAX_COLLARS-1:0][STATUS_W-1:0] mem_status;
+  logic         [     WORD_W-1:0]               status_word;
+  logic         [ NUM_SPARES-1:0]               fresh;
+  logic         [ NUM_SPARES-1:0][ FIELD_W-1:0] spare_fields;
+
+  assign mem_status = run.mem_status & STATUS_MASK;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SPARES; s++) begin
+      fresh[s]        = spare_q[s].fresh;
+      spare_fields[s] = {spare_q[s].valid, spare_q[s].fused, spare_q[s].addr};
+    end
+  end
+
+  always_comb begin
+    status_word                   = '0;
+    status_word[STAT_BUSY]        = run.busy;
+    status_word[STAT_STOPPED]     = run.stopped;
+    status_word[STAT_REPAIR_DONE] = load.repair_done;
+    status_word[STAT_LOAD_ERROR]  = load.error;
+    status_word[STAT_RRF_READY]   = load.rrf_ready & ~rrf_busy;
+  end
+
+  always_comb begin
+    rd_data   = '0;
+    read_only = 1'b0;
+    idle_only = 1'b0;
+    case (req_sel)
+      SEL_ID: begin
+        rd_data   = HMB_ID;
+        read_only = 1'b1;
+      end
+      SEL_CONFIG: begin
+        rd_data   = CONFIG_VALUE;
+        read_only = 1'b1;
+      end
+      SEL_CTRL: begin
+        rd_data[CTRL_ABORT_STOP] = ctrl_abort_stop_q;
+        rd_data[CTRL_IRQ_EN]     = ctrl_irq_en_q;
+      end
+      SEL_STATUS: begin
+        rd_data   = status_word;
+        read_only = 1'b1;
+      end
+      SEL_ERROR: begin
+        rd_data[ERR_W-1:0] = error_q;
+      end
+      SEL_IRQ: begin
+        rd_data[0] = irq_done_q;
+      end
+      SEL_BUDGET: begin
+        rd_data[BUDGET_W-1:0] = budget_q;
+        idle_only             = 1'b1;
+      end
+      SEL_CNT_PASS: begin
+        rd_data[CNT_W-1:0] = run.cnt_pass;
+        read_only          = 1'b1;
+      end
+      SEL_CNT_FAIL: begin
+        rd_data[CNT_W-1:0] = run.cnt_fail;
+        read_only          = 1'b1;
+      end
+      SEL_CNT_REPAIR: begin
+        rd_data[CNT_W-1:0] = run.cnt_repaired;
+        read_only          = 1'b1;
+      end
+      SEL_CNT_IRREP: begin
+        rd_data[CNT_W-1:0] = run.cnt_irreparable;
+        read_only          = 1'b1;
+      end
+      SEL_CNT_TAGERR: begin
+        rd_data[CNT_W-1:0] = cnt_tagerr_q;
+        read_only          = 1'b1;
+      end
+      SEL_RUN_CYCLES: begin
+        rd_data   = run.run_cycles;
+        read_only = 1'b1;
+      end
+      SEL_ENABLE: begin
+        rd_data   = enable_q[WORD_W*req_entry[2:0]+:WORD_W];
+        idle_only = 1'b1;
+      end
+      SEL_MEM_STATUS: begin
+        rd_data   = mem_status[8*req_entry[4:0]+:8];
+        read_only = 1'b1;
+      end
+      SEL_UC: begin
+        rd_data   = uc.rdata;
+        idle_only = 1'b1;
+      end
+      SEL_RRF_ADDR: begin
+        rd_data[COLLAR_W-1:0] = rrf_addr_q;
+      end
+      SEL_RRF_CMD: begin
+        idle_only = 1'b1;
+      end
+      SEL_RRF_DATA: begin
+        rd_data = spare_fields[2*req_entry[1:0]+:2];
+      end
+      SEL_RRF_FLAGS: begin
+        rd_data[NUM_SPARES-1:0] = fresh;
+      end
+      default: begin
+        rd_data = '0;
+      end
+    endcase
+  end
+
+  assign req_err  = (req_sel == SEL_NONE) | (req_write & (read_only | (idle_only & run.busy)));
+  assign write_en = take & req_write & ~req_err;
+
+  // ===========================================================================
+  // Answer
+  // ===========================================================================
+  logic [WORD_W-1:0] rdata_q;
+  logic              err_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_ack_q <= 1'b0;
+      tap_ack_q <= 1'b0;
+      rdata_q   <= '0;
+      err_q     <= 1'b0;
+    end else begin
+      apb_ack_q <= apb_take;
+      tap_ack_q <= tap_take;
+      if (take) begin
+        rdata_q <= req_write ? '0 : rd_data;
+        err_q   <= req_err;
+      end
+    end
+  end
+
+  assign apb.ack   = apb_ack_q;
+  assign apb.rdata = rdata_q;
+  assign apb.err   = err_q;
+  assign tap.ack   = tap_ack_q;
+  assign tap.rdata = rdata_q;
+  assign tap.err   = err_q;
+
+  // ===========================================================================
+  // Control, budget and enables
+  // ===========================================================================
+  logic [MAX_COLLARS-1:0] enable_next;
+
+  always_comb begin
+    enable_next = enable_q;
+    for (int i = 0; i < MAX_COLLARS / WORD_W; i++) begin
+      if (write_en && req_sel == SEL_ENABLE && req_entry[2:0] == 3'(i)) begin
+        enable_next[WORD_W*i+:WORD_W] = (enable_q[WORD_W*i+:WORD_W] & ~req_mask)
+            | (req_wdata & req_mask);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_abort_stop_q <= 1'b0;
+      ctrl_irq_en_q     <= 1'b0;
+      budget_q          <= BUDGET_RESET;
+      enable_q          <= '0;
+    end else begin
+      if (write_en && req_sel == SEL_CTRL && req_wstrb[0]) begin
+        ctrl_abort_stop_q <= req_wdata[CTRL_ABORT_STOP];
+        ctrl_irq_en_q     <= req_wdata[CTRL_IRQ_EN];
+      end
+      if (write_en && req_sel == SEL_BUDGET) begin
+        budget_q <= (budget_q & ~req_mask[BUDGET_W-1:0])
+            | (req_wdata[BUDGET_W-1:0] & req_mask[BUDGET_W-1:0]);
+      end
+      enable_q <= enable_next & COLLAR_MASK;
+    end
+  end
+
+  assign run.enable        = enable_q;
+  assign run.budget        = budget_q;
+  assign run.abort_stop_en = ctrl_abort_stop_q;
+
+  // ===========================================================================
+  // Command
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid_q <= 1'b0;
+      cmd_q       <= OPC_NONE;
+    end else begin
+      cmd_valid_q <= write_en & (req_sel == SEL_CMD) & req_wstrb[0];
+      if (write_en && req_sel == SEL_CMD && req_wstrb[0]) begin
+        cmd_q <= opcode_e'(req_wdata[3:0]);
+      end
+    end
+  end
+
+  assign run.cmd_valid = cmd_valid_q;
+  assign run.cmd       = cmd_q;
+
+  // ===========================================================================
+  // Error and interrupt flags
+  // ===========================================================================
+  // A set and a clear of one flag in the same cycle leave it set, so no event
+  // is lost to a write-one-to-clear that raced it.
+  logic [ERR_W-1:0] error_set;
+  logic [ERR_W-1:0] error_clear;
+  logic             error_write;
+  logic             load_fail;
+  logic             irq_clear;
+
+  assign load_fail = load.error & (~load_error_q | (load_busy_q & ~load.busy));
+
+  always_comb begin
+    error_set             = '0;
+    error_set[ERR_CMD]    = run.cmd_err;
+    error_set[ERR_WEIGHT] = run.weight_skip;
+    error_set[ERR_TAG]    = |tag_err_q;
+    error_set[ERR_LOAD]   = load_fail;
+  end
+
+  assign error_write = write_en & (req_sel == SEL_ERROR);
+  assign error_clear = error_write ? req_wdata[ERR_W-1:0] & req_mask[ERR_W-1:0] : '0;
+  assign irq_clear   = write_en & (req_sel == SEL_IRQ) & req_wdata[0] & req_wstrb[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_q      <= '0;
+      irq_done_q   <= 1'b0;
+      load_error_q <= 1'b0;
+      load_busy_q  <= 1'b0;
+    end else begin
+      error_q      <= (error_q & ~error_clear) | error_set;
+      irq_done_q   <= (irq_done_q & ~irq_clear) | run.done;
+      load_error_q <= load.error;
+      load_busy_q  <= load.busy;
+    end
+  end
+
+  assign irq = irq_done_q & ctrl_irq_en_q;
+
+  // ===========================================================================
+  // Dropped fail counter
+  // ===========================================================================
+  logic [TAG_COUNT_W-1:0] tag_count;
+  logic [        CNT_W:0] tag_sum;
+
+  always_comb begin
+    tag_count = '0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      tag_count = tag_count + TAG_COUNT_W'(tag_err_q[s]);
+    end
+  end
+
+  assign tag_sum = {1'b0, cnt_tagerr_q} + (CNT_W + 1)'(tag_count);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_err_q    <= '0;
+      cnt_tagerr_q <= '0;
+    end else begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        tag_err_q[s] <= tag_err.tag_err[s];
+      end
+      cnt_tagerr_q <= tag_sum[CNT_W] ? '1 : tag_sum[CNT_W-1:0];
+    end
+  end
+
+  // ===========================================================================
+  // Microcode store port
+  // ===========================================================================
+  assign uc.elem  = req_addr[3+:ELEM_W];
+  assign uc.word  = req_addr[2];
+  assign uc.we    = write_en & (req_sel == SEL_UC);
+  assign uc.wdata = (uc.rdata & ~req_mask) | (req_wdata & req_mask);
+
+  // ===========================================================================
+  // Repair register file access
+  // ===========================================================================
+  logic         rrf_start;
+  spare_array_t spare_next;
+
+  assign rrf_start = write_en & (req_sel == SEL_RRF_CMD) & req_wstrb[0]
+      & ((req_wdata[RRF_OP_W-1:0] == RRF_OP_READ) | (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE));
+  assign rrf_busy = rrf_state_q != RRF_IDLE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rrf_state_q <= RRF_IDLE;
+      rrf_we_q    <= 1'b0;
+    end else begin
+      case (rrf_state_q)
+        RRF_IDLE: begin
+          if (rrf_start) begin
+            rrf_state_q <= RRF_REQUEST;
+            rrf_we_q    <= req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE;
+          end
+        end
+        RRF_REQUEST: begin
+          if (rrf.gnt) begin
+            rrf_state_q <= rrf_we_q ? RRF_IDLE : RRF_READ;
+          end
+        end
+        RRF_READ: begin
+          if (rrf.rvalid) begin
+            rrf_state_q <= RRF_IDLE;
+          end
+        end
+        default: begin
+          rrf_state_q <= RRF_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // RRF_DATA holds spares 2i and 2i + 1, RRF_FLAGS the fresh flags
+  always_comb begin
+    logic [FIELD_W-1:0] field;
+    logic [FIELD_W-1:0] mask;
+    field      = '0;
+    mask       = '0;
+    spare_next = spare_q;
+    if (rrf_state_q == RRF_READ && rrf.rvalid) begin
+      spare_next = spare_array_t'(rrf.rdata);
+    end else if (write_en && req_sel == SEL_RRF_DATA) begin
+      for (int s = 0; s < NUM_SPARES; s++) begin
+        if (req_entry[1:0] == 2'(s / 2)) begin
+          field = req_wdata[FIELD_W*(s%2)+:FIELD_W];
+          mask = req_mask[FIELD_W*(s%2)+:FIELD_W];
+          field = (spare_fields[s] & ~mask) | (field & mask);
+          spare_next[s].valid = field[FIELD_W-1];
+          spare_next[s].fused = field[FIELD_W-2];
+          spare_next[s].addr = field[ROW_W-1:0];
+        end
+      end
+    end else if (write_en && req_sel == SEL_RRF_FLAGS && req_wstrb[0]) begin
+      for (int s = 0; s < NUM_SPARES; s++) begin
+        spare_next[s].fresh = req_wdata[s];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rrf_addr_q <= '0;
+      spare_q    <= '0;
+    end else begin
+      if (write_en && req_sel == SEL_RRF_ADDR && req_wstrb[0]) begin
+        rrf_addr_q <= req_wdata[COLLAR_W-1:0];
+      end
+      spare_q <= spare_next;
+    end
+  end
+
+  assign rrf.req   = rrf_state_q == RRF_REQUEST;
+  assign rrf.we    = rrf_we_q;
+  assign rrf.addr  = rrf_addr_q;
+  assign rrf.wdata = rrf_word_t'(spare_q);
+
+  // word offset bits of the byte address
+  logic unused_addr;
+  assign unused_addr = ^req_addr[1:0];
+
+endmodule

@@ -1,0 +1,97 @@
+// =============================================================================
+// hmb_csr_sva.sv : register file arbitration and port checks
+// =============================================================================
+
+module hmb_csr_sva
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // register bus slaves
+    input logic apb_req,
+    input logic apb_ack,
+    input logic tap_req,
+    input logic tap_ack,
+
+    // controller
+    input logic                        cmd_valid,
+    input logic                        busy,
+    input logic      [MAX_COLLARS-1:0] enable,
+    input logic                        uc_we,
+    input logic                        rrf_req,
+    input logic                        rrf_we,
+    input logic      [   COLLAR_W-1:0] rrf_addr,
+    input rrf_word_t                   rrf_wdata,
+    input logic                        rrf_gnt,
+    input logic                        rrf_rvalid,
+    input logic                        rrf_busy
+);
+
+  localparam int unsigned ABSENT = MAX_COLLARS - NUM_COLLARS;
+  localparam logic [MAX_COLLARS-1:0] COLLAR_MASK = {MAX_COLLARS{1'b1}} >> ABSENT;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Arbitration
+  // ===========================================================================
+  a_one_ack :
+  assert property (!(apb_ack && tap_ack));
+
+  a_apb_ack_req :
+  assert property (apb_ack |-> apb_req);
+
+  a_tap_ack_req :
+  assert property (tap_ack |-> tap_req);
+
+  // APB wins a tie and the TAP is answered in the following cycle
+  a_tap_after_apb :
+  assert property (apb_ack && tap_req |-> !tap_ack);
+
+  // ===========================================================================
+  // Controller ports
+  // ===========================================================================
+  a_cmd_pulse :
+  assert property (cmd_valid |=> !cmd_valid);
+
+  a_uc_idle :
+  assert property (uc_we |-> !busy);
+
+  a_enable_range :
+  assert property ((enable & ~COLLAR_MASK) == '0);
+
+  a_rrf_req_held :
+  assert property (rrf_req && !rrf_gnt |=> rrf_req && $stable({rrf_we, rrf_addr, rrf_wdata}));
+
+  a_rrf_gnt_req :
+  assert property (rrf_gnt |-> rrf_req);
+
+  a_rrf_rvalid_expected :
+  assert property (rrf_rvalid |-> rrf_busy && !rrf_req);
+
+endmodule
+
+bind hmb_csr hmb_csr_sva u_csr_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .apb_req   (apb.req),
+    .apb_ack   (apb.ack),
+    .tap_req   (tap.req),
+    .tap_ack   (tap.ack),
+    .cmd_valid (run.cmd_valid),
+    .busy      (run.busy),
+    .enable    (run.enable),
+    .uc_we     (uc.we),
+    .rrf_req   (rrf.req),
+    .rrf_we    (rrf.we),
+    .rrf_addr  (rrf.addr),
+    .rrf_wdata (rrf.wdata),
+    .rrf_gnt   (rrf.gnt),
+    .rrf_rvalid(rrf.rvalid),
+    .rrf_busy  (rrf_busy)
+);
