@@ -1,0 +1,198 @@
+#!/usr/bin/env python3
+# =============================================================================
+# draw.py : draws the RTL lines and faults of the mutant table
+# =============================================================================
+"""Draw mutant lines once and write dv/mutants/mutants.csv.
+
+Candidate lines are the logic lines of the units' RTL files (the file lists
+rtl/<unit>/<unit>.f) that at least one operator below can change. They are
+split into control and data lines, and `shuf` with a fixed random source
+draws half of the mutants from each group. Each line's operator is chosen by
+the same seed from the operators that apply to it, in the fixed order of
+OPERATORS. Later draws only add rows: rows already in the table keep their id.
+"""
+
+import argparse
+import csv
+import hashlib
+import pathlib
+import random
+import re
+import subprocess
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+UNITS = ["collar", "tbus", "seq", "agen", "sched", "ra1", "ra2", "rrf", "rdist", "access"]
+SEED = "haast-mbisr-mutants"
+
+# =============================================================================
+# Operators
+# =============================================================================
+# (name, pattern, replacement); the first match on the line is replaced
+OPERATORS = [
+    ("eq_to_ne", r"==", "!="),
+    ("ne_to_eq", r"!=", "=="),
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("lt_to_ge", r"(?<=[\w\)\]] )<(?= [\w\(])", ">="),
+    ("gt_to_le", r"(?<=[\w\)\]] )>(?= [\w\(])", "<="),
+    ("plus_to_minus", r"(?<=[\w\)\]] )\+(?= [\w\(])", "-"),
+    ("minus_to_plus", r"(?<=[\w\)\]] )-(?= [\w\(])", "+"),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("drop_not", r"!(?=[\w\(])", ""),
+    ("drop_invert", r"~(?=[\w\(])", ""),
+    ("bitand_to_bitor", r"(?<=[\w\)\]] )&(?= [\w\(~])", "|"),
+    ("bitor_to_bitand", r"(?<=[\w\)\]] )\|(?= [\w\(~])", "&"),
+    ("xor_to_or", r"(?<=[\w\)\]] )\^(?= [\w\(~])", "|"),
+    ("negate_if", r"\bif \((.*)\)(?= begin|$)", r"if (!(\1))"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"\b(if|case|else)\b|state|valid|_en\b|enable|busy|done|ready|req|ack|start|"
+    r"stop|last|abort|take|grant|count|cnt|full|empty|round|pending|load|shift")
+
+SKIP = re.compile(
+    r"^\s*(//|/\*|\*|`|import|package|endpackage|module|endmodule|interface|"
+    r"localparam|parameter|typedef|function|endfunction|input|output|inout|"
+    r"assert|cover|assume|property|endproperty|\$|begin|end\b|default:|for \()")
+
+
+def unit_files():
+    files = []
+    for unit in UNITS:
+        listing = ROOT / "rtl" / unit / (unit + ".f")
+        for line in listing.read_text().split():
+            path = ROOT / line
+            if path.suffix == ".sv" and not path.name.endswith("_pkg.sv"):
+                files.append(path)
+    return files
+
+
+def operators_for(text):
+    return [op for op in OPERATORS if re.search(op[1], text)]
+
+
+def candidates():
+    control, data = [], []
+    for path in unit_files():
+        in_comment = False
+        for number, text in enumerate(path.read_text().splitlines(), 1):
+            stripped = text.strip()
+            if "/*" in stripped:
+                in_comment = True
+            if in_comment:
+                in_comment = "*/" not in stripped
+                continue
+            code = text.split("//")[0].rstrip()
+            if not code.strip() or SKIP.match(code) or "assert property" in code or \
+                    "unused" in code:
+                continue
+            if not operators_for(code):
+                continue
+            row = "%s:%d" % (path.relative_to(ROOT), number)
+            (control if CONTROL_WORDS.search(code) else data).append(row)
+    return control, data
+
+
+def seeded_bytes(seed):
+    """A fixed byte stream for shuf --random-source."""
+    out = bytearray()
+    counter = 0
+    while len(out) < 1 << 16:
+        out += hashlib.sha256(("%s/%d" % (seed, counter)).encode()).digest()
+        counter += 1
+    return bytes(out)
+
+
+def shuf(lines, count, seed):
+    with tempfile.NamedTemporaryFile() as source:
+        source.write(seeded_bytes(seed))
+        source.flush()
+        result = subprocess.run(["shuf", "-n", str(count), "--random-source", source.name],
+                                input="\n".join(lines) + "\n", capture_output=True,
+                                text=True, check=True)
+    return result.stdout.split()
+
+
+# =============================================================================
+# Catching tests
+# =============================================================================
+TOP = "dv/tests/test_top.py::test_top[%s]"
+CATCHER = {
+    "collar": TOP % "end_to_end_repair",
+    "tbus": TOP % "march_c_every_collar",
+    "seq": TOP % "algorithm_table",
+    "agen": TOP % "algorithm_table",
+    "sched": TOP % "slots_and_budget",
+    "ra1": TOP % "fail_attribution",
+    "ra2": TOP % "fail_attribution",
+    "rrf": TOP % "end_to_end_repair",
+    "rdist": TOP % "end_to_end_repair",
+    "access": TOP % "smoke",
+}
+
+
+def catcher(file, text):
+    """The test expected to catch a mutant of this line."""
+    if re.search(r"abort|stop", text, re.IGNORECASE):
+        return TOP % "abort_and_commands"
+    if re.search(r"budget|weight", text, re.IGNORECASE):
+        return TOP % "slots_and_budget"
+    if re.search(r"OPC_LOAD|accept_load", text):
+        return TOP % "fail_attribution"
+    if re.search(r"RRF|rrf", text):
+        return TOP % "end_to_end_repair"
+    return CATCHER[pathlib.Path(file).parts[1]]
+
+
+def mutate(text, operator):
+    name, pattern, replacement = operator
+    return re.sub(pattern, replacement, text, count=1)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default=SEED)
+    args = parser.parse_args()
+
+    rows = []
+    if TABLE.exists():
+        with TABLE.open() as handle:
+            rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
+    taken = {(row["file"], row["line"]) for row in rows}
+
+    control, data = candidates()
+    half = args.count // 2
+    drawn = [(item, "control") for item in shuf(control, half, args.seed + "/control")]
+    drawn += [(item, "data") for item in shuf(data, args.count - half, args.seed + "/data")]
+
+    rng = random.Random(args.seed)
+    next_id = len(rows) + 1
+    for item, group in drawn:
+        file, line = item.rsplit(":", 1)
+        if (file, line) in taken:
+            continue
+        text = (ROOT / file).read_text().splitlines()[int(line) - 1]
+        options = operators_for(text.split("//")[0])
+        operator = options[rng.randrange(len(options))]
+        rows.append(dict(id="M%02d" % next_id, file=file, line=line, group=group,
+                         operator=operator[0], old=text.strip(),
+                         new=mutate(text, operator).strip(), test=catcher(file, text)))
+        next_id += 1
+
+    with TABLE.open("w", newline="") as handle:
+        handle.write("# Deliberate test bugs. Each row is a one-line fault that is applied\n"
+                     "# only to a copy of the repository to check that its test fails.\n")
+        writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "group", "operator",
+                                                    "old", "new", "test"])
+        writer.writeheader()
+        writer.writerows(rows)
+    print("%d rows in %s (%d control and %d data candidates)" % (
+        len(rows), TABLE.relative_to(ROOT), len(control), len(data)))
+
+
+if __name__ == "__main__":
+    main()
