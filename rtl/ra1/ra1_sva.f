@@ -1,0 +1,1 @@
+rtl/ra1/hmb_ra1_sva.sv

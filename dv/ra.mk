@@ -1,0 +1,18 @@
+# =============================================================================
+# ra.mk : RA1 and RA2 unit bench targets
+# =============================================================================
+
+PYTHON ?= python3
+
+.PHONY: test-ra test-model nrr
+
+test-ra:
+	$(PYTHON) -m pytest -q dv/units/ra/test_ra.py
+
+test-model:
+	$(PYTHON) -m pytest -q dv/model/test_model.py
+
+# normalized repair rate over the workload maps, fails below the target
+nrr:
+	HMB_NRR=1 $(PYTHON) -m pytest -q -s dv/units/ra/test_ra.py -k nrr
+	@cat build/ra/nrr.txt
