@@ -14,5 +14,5 @@ test-model:
 
 # normalized repair rate over the workload maps, fails below the target
 nrr:
-	HMB_NRR=1 $(PYTHON) -m pytest -q -s dv/units/ra/test_ra.py -k nrr
+	$(PYTHON) -m pytest -q -s dv/units/ra/test_ra.py -k nrr
 	@cat build/ra/nrr.txt

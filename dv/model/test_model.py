@@ -93,8 +93,6 @@ def test_ops_per_address_before_moving_on():
 @pytest.mark.parametrize("collar", range(16))
 def test_scrambling_is_a_permutation(collar):
     desc = descriptor(collar)
-    if desc.words > 4096:
-        pytest.skip("large memory")
     ops = expand(parse("{up(w0)}"), desc)
     assert sorted(op.addr for op in ops) == list(range(desc.words))
     for op in ops:

@@ -978,6 +978,5 @@ def test_ra_bench():
     _run(DEFAULT_CASES)
 
 
-@pytest.mark.skipif(os.environ.get("HMB_NRR") != "1", reason="run by make nrr")
 def test_ra_nrr():
     _run(["normalized_repair_rate_run"], {"HMB_NRR": "1"})

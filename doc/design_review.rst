@@ -1,0 +1,92 @@
+=====================
+Design Review Record
+=====================
+
+1. Method
+=========
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second reading of the plan and the requirements
+added the cases R-12 and R-13. Each row below gives the failing case, its
+severity, the fix made to the plan, and the test or run that covers it.
+
+2. Findings
+===========
+
+The findings and their status are listed in the table below.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R-1
+     - Diagnosis stopped on the nth fail of March C element up(R0,W1) resumed at the failing address, although the writes up to the round trip had already run, so the next reads failed on every bit and the memory was judged irreparable.
+     - High
+     - Nothing in flight is discarded. In-flight results reach RA1 and the log, and resume continues with the first operation not issued, with the sequencer state restored.
+     - No test yet. The fail log is not in this release.
+   * - R-2
+     - Abort and resume were refused while busy, so a stopped diagnosis could only be left by a reset, and an abort left its collar selected.
+     - High
+     - ABORT is taken in any state and RESUME while stopped. ABORT sends END on every lane, drains, lets a load finish and marks unreported memories NOT_TESTED.
+     - ``test_top[abort_and_commands]``: abort mid-march, mid-analysis and mid-load, then status, ``func_busy`` and a following run.
+   * - R-3
+     - The repair register file was never initialised, so a power-on with blank fuses could load a random repair and burn it in later.
+     - High
+     - A clear pass follows every ``clk`` reset before any other access.
+     - ``test_top[rrf_random_start]`` and ``test_top[resets_mid_operation]``, from random RAM content.
+   * - R-4
+     - Sixteen 16-word memories on eight slots queued sixteen RA2 requests, and the last result came about 1,230 cycles after its last fail.
+     - High
+     - RA2 solves while marches run, round robin over changed states. A slot starts its next memory only after its final state is in service.
+     - RA bench case ``report_latency`` (sixteen 16-word memories on eight slots) and ``test_top[ra2_latency]``.
+   * - R-5
+     - A fail on the very last read reached RA1 after the slot had been freed, so the memory was reported passing and the cell was charged to the next memory.
+     - High
+     - END travels through the history lookup and every RA1 stage, and the state is final only when it leaves.
+     - RA bench case ``last_fail_before_end``, ``test_top[fail_attribution]`` (last read before a reversal, back-to-back memories) and ``test_top[ra2_latency_early_and_last]``.
+   * - R-6
+     - With one spare row and one spare column, a must-repair column kept its cells and pivots, so an extra cell gave two pivots and a false early abort.
+     - High
+     - Every must-repair removes its line's cells in the same update, and the pivot count is the number of valid pivot flags.
+     - RA bench case ``dr6_must_repair_drops_cells`` and ``test_top[fail_attribution]`` (bit-line fault plus seven cells).
+   * - R-7
+     - With four and four spares and a full 32-cell store, one more fail on a row already holding four cells was refused as store-full, although the row had become must-repair.
+     - Medium
+     - Promotion is decided before allocation in the update stage.
+     - RA bench case ``dr7_full_store_then_promotion``.
+   * - R-8
+     - The power-on load budget left out the fuse merge and a 16K by 144 memory gave an 80-bit image, 5,152 cycles before any merge.
+     - High
+     - Records merge as they are sensed, images are kept at 72 bits or less, and a 256-collar load build measures the target.
+     - ``test_power_on_load`` on the load build.
+   * - R-9
+     - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
+     - Medium
+     - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
+     - No run yet. Synthesis of the RA1 slice has not been run in the project flow.
+   * - R-10
+     - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
+     - Medium
+     - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
+     - No run yet. ``make synth`` is not yet in the project.
+   * - R-11
+     - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
+     - Medium
+     - The result for the final state exists within 1,024 cycles of the last fail, and the report comes at the later of the march end and that solve.
+     - ``test_top[ra2_latency_early_and_last]`` and RA bench case ``report_latency``.
+   * - R-12
+     - A memory reported REPAIRED in an aborted REPAIR command kept its new spares in the file without a reload, and a go/no-go TEST could write the file too. The next repair run then counted those spares as used.
+     - High
+     - Only REPAIR writes the file, TEST reports FAIL, and ABORT removes the fresh spares of memories not yet retested, marks them NOT_TESTED and reloads the chains.
+     - ``test_top[end_to_end_repair]`` (TEST reports FAIL and writes nothing) and ``test_top[abort_and_commands]``.
+   * - R-13
+     - ``trst_n`` was synchronous to ``tck``, so with ``tck`` stopped at power-on the TAP kept random state and could offer a random register access.
+     - High
+     - ``trst_n`` resets the TAP asynchronously with release synchronized to ``tck``, and the ``clk`` side ignores TAP requests after any reset until the request has been seen low.
+     - No test yet. The TAP is not in this release.

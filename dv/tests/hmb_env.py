@@ -1,0 +1,695 @@
+# =============================================================================
+# hmb_env.py : shared top-level testbench environment
+# =============================================================================
+
+import os
+import pathlib
+import random
+import sys
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotbext.apb import ApbBus, ApbMaster
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+CASES = ROOT / "dv" / "tests" / "cases"
+# The runner hands this search path to the simulator, so both folders go in.
+sys.path.insert(0, str(ROOT / "dv" / "model"))
+sys.path.insert(0, str(ROOT / "dv" / "tests"))
+
+from hmb_model import (ALGORITHMS, BUILDS, build_descriptors,  # noqa: E402
+                       encode_program, expand, load_program, parse)
+from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells  # noqa: E402
+from hmb_model.ra import check_cover, solve  # noqa: E402
+
+# =============================================================================
+# Specification constants
+# =============================================================================
+CLK_NS = 2
+PORT_DW_SPARE = 4
+HEADER = 0x484D4200
+ID_VALUE = 0x484D4201
+
+REG = dict(
+    ID=0x000, CONFIG=0x004, CMD=0x008, CTRL=0x00C, STATUS=0x010,
+    ERROR=0x014, IRQ=0x018, BUDGET=0x01C, CNT_PASS=0x020, CNT_FAIL=0x024,
+    CNT_REPAIR=0x028, CNT_IRREP=0x02C, CNT_TAGERR=0x030, RUN_CYCLES=0x034,
+    ENABLE=0x040, MEM_STATUS=0x080, UC_OPS=0x100, UC_CTRL=0x104,
+    RRF_ADDR=0x180, RRF_CMD=0x184, RRF_DATA=0x190, RRF_FLAGS=0x1A0,
+)
+
+OPC = dict(TEST=1, REPAIR=2, DIAG=3, LOAD=4, FUSE_SENSE=5, FUSE_PROG=6,
+           RESUME=7, ABORT=8)
+
+ST_BUSY, ST_STOPPED, ST_REPAIR_DONE, ST_LOAD_ERROR, ST_RRF_READY = 1, 2, 4, 8, 16
+ERR_CMD, ERR_WEIGHT, ERR_TAG, ERR_LOAD, ERR_FUSE = 1, 2, 4, 8, 16
+
+NOT_TESTED, TESTING, PASS, FAIL, REPAIRED, IRREPARABLE, SKIPPED = range(7)
+STATUS_NAME = ["NOT_TESTED", "TESTING", "PASS", "FAIL", "REPAIRED",
+               "IRREPARABLE", "SKIPPED"]
+
+BG_SOLID, BG_CHECKER, BG_ROW, BG_COL = range(4)
+
+FAULT_KINDS = ["SA0", "SA1", "TF_UP", "TF_DOWN", "CF_INV", "CF_ID", "AF_MAP"]
+
+
+def clog2(value):
+    return max(1, (value - 1).bit_length())
+
+
+# =============================================================================
+# Reference model
+# =============================================================================
+def build_table(name):
+    build = BUILDS[name]
+    return build, build_descriptors(name)
+
+
+def program_of(key):
+    """Program of an algorithm image in the test cases, or of a notation."""
+    if key in ALGORITHMS:
+        return load_program(key)
+    return parse(key)
+
+
+def encode_words(program):
+    return encode_program(program)
+
+
+def fault(kind, index, bit=0, space="MAIN", **extra):
+    return Fault(kind=kind, space=space, index=index, bit=bit, **extra)
+
+
+def cell_of(desc, space, index, bit):
+    """Physical word and cell bit of the SRAM model."""
+    if space == "MAIN":
+        return index, bit
+    if space == "SPARE_ROW":
+        return desc.words + index, bit
+    if space == "SPARE_IO":
+        return index, desc.width + bit
+    raise ValueError(space)
+
+
+def fault_entry(desc, item):
+    """Packed fault table entry of the SRAM model (hmb_tb_pkg::fault_t)."""
+    word, bit = cell_of(desc, item.space, item.index, item.bit)
+    aggr_word, aggr_bit = 0, 0
+    if item.kind in ("CF_INV", "CF_ID"):
+        aggr_word, aggr_bit = cell_of(desc, item.aggressor_space,
+                                      item.aggressor_index, item.aggressor_bit)
+    fields = [
+        (1, 1),
+        (FAULT_KINDS.index(item.kind), 3),
+        (word, 15),
+        (bit, 8),
+        (aggr_word, 15),
+        (aggr_bit, 8),
+        (1 if item.trigger == "up" else 0, 1),
+        (item.value & 1, 1),
+        (item.target or 0, 15),
+    ]
+    value = 0
+    for field, width in fields:
+        value = (value << width) | (field & ((1 << width) - 1))
+    return value
+
+
+def expected_result(desc, program, faults, repair=None):
+    """Model fails, faulty cells and minimum repair of one memory."""
+    memory = FaultyMemory(desc, faults)
+    fails = memory.run(program, repair)
+    cells = failing_cells(fails)
+    rows_left = desc.spare_rows - len(repair.rows if repair else {})
+    cols_left = desc.spare_cols - len(repair.cols if repair else {})
+    return fails, cells, solve(cells, rows_left, cols_left)
+
+
+# =============================================================================
+# Testbench environment
+# =============================================================================
+def to_int(handle):
+    return int(handle.value)
+
+
+class PortOp:
+    __slots__ = ("cycle", "write", "addr", "spare_en", "spare_row", "wdata",
+                 "wmask")
+
+    def __init__(self, cycle, write, addr, spare_en, spare_row, wdata, wmask):
+        self.cycle = cycle
+        self.write = write
+        self.addr = addr
+        self.spare_en = spare_en
+        self.spare_row = spare_row
+        self.wdata = wdata
+        self.wmask = wmask
+
+    def __repr__(self):
+        return "%s@%d%s c%d" % ("W" if self.write else "R", self.addr,
+                                " s%d" % self.spare_row if self.spare_en else "",
+                                self.cycle)
+
+
+class Env:
+    def __init__(self, dut, build="test"):
+        self.dut = dut
+        self.build, self.descs = build_table(build)
+        self.nc = len(self.descs)
+        self.dw = max(d.width for d in self.descs)
+        self.aw = max(clog2(d.words) for d in self.descs)
+        self.mdw = self.dw + PORT_DW_SPARE
+        self.cycle = 0
+        self.ops = [[] for _ in range(self.nc)]
+        self.cmd_writes = []
+        self.monitor_on = False
+        self.func = dict(req=0, we=0, addr=0, wdata=0, wmask=0)
+        self.log = dut._log
+        self.apb = None
+
+    # -------------------------------------------------------------------------
+    # Clock, reset, monitors
+    # -------------------------------------------------------------------------
+    async def start(self, reset_cycles=8, seed=1):
+        random.seed(seed)
+        dut = self.dut
+        for name in ("psel", "penable", "pwrite", "paddr", "pwdata", "pprot",
+                     "tck", "tms", "tdi", "func_req", "func_we", "func_addr",
+                     "func_wdata", "func_wmask", "fault_we", "fault_collar",
+                     "fault_index", "fault_data", "efuse_preload_we",
+                     "efuse_preload_addr", "efuse_preload_data"):
+            getattr(dut, name).value = 0
+        dut.pstrb.value = 0xF
+        dut.trst_n.value = 0
+        dut.fault_clear.value = 1
+        dut.rst_n.value = 0
+        cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
+        cocotb.start_soon(self._count())
+        cocotb.start_soon(self._monitor())
+        await ClockCycles(dut.clk, 2)
+        dut.fault_clear.value = 0
+        dut.trst_n.value = 1
+        self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
+        self.apb.return_int = True
+        self.apb.log.setLevel("WARNING")
+        await self.reset(reset_cycles)
+
+    async def reset(self, cycles=8, first_addr=REG["STATUS"]):
+        """Pulse rst_n, then read first_addr with the setup phase in the first
+        cycle after reset; the result is kept in first_result."""
+        dut = self.dut
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 0
+        for _ in range(cycles):
+            await FallingEdge(dut.clk)
+            assert not int(dut.pready.value), "pready high during reset"
+            assert int(dut.func_busy.value) == (1 << self.nc) - 1, \
+                "func_busy low during reset"
+        await RisingEdge(dut.clk)
+        dut.rst_n.value = 1
+        dut.psel.value = 1
+        dut.penable.value = 0
+        dut.pwrite.value = 0
+        dut.paddr.value = first_addr
+        await RisingEdge(dut.clk)
+        dut.penable.value = 1
+        waits = 0
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.pready.value):
+                break
+            waits += 1
+            assert waits < 64, "first APB access after reset not answered"
+        value = int(dut.prdata.value)
+        assert not int(dut.pslverr.value), "first APB access after reset got PSLVERR"
+        await RisingEdge(dut.clk)
+        dut.psel.value = 0
+        dut.penable.value = 0
+        dut.paddr.value = 0
+        self.first_result = (value, waits)
+
+    async def _count(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def _monitor(self):
+        dut = self.dut
+        amask = (1 << self.aw) - 1
+        mmask = (1 << self.mdw) - 1
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.psel.value) and int(dut.penable.value) and \
+                    int(dut.pready.value) and int(dut.pwrite.value) and \
+                    (int(dut.paddr.value) & ~3) == REG["CMD"]:
+                self.cmd_writes.append((self.cycle, int(dut.pwdata.value) & 0xF))
+            if not self.monitor_on:
+                continue
+            req = int(dut.mem_req.value)
+            if not req:
+                continue
+            we = int(dut.mem_we.value)
+            addr = int(dut.mem_addr.value)
+            sen = int(dut.mem_spare_row_en.value)
+            srow = int(dut.mem_spare_row.value)
+            wdata = int(dut.mem_wdata.value)
+            wmask = int(dut.mem_wmask.value)
+            c = 0
+            while req:
+                if req & 1:
+                    self.ops[c].append(PortOp(
+                        self.cycle, (we >> c) & 1, (addr >> (c * self.aw)) & amask,
+                        (sen >> c) & 1, (srow >> (2 * c)) & 3,
+                        (wdata >> (c * self.mdw)) & mmask,
+                        (wmask >> (c * self.mdw)) & mmask))
+                req >>= 1
+                c += 1
+
+    def clear_ops(self):
+        self.ops = [[] for _ in range(self.nc)]
+
+    # -------------------------------------------------------------------------
+    # Registers
+    # -------------------------------------------------------------------------
+    async def read(self, addr, error=False):
+        return await self.apb.read(addr, error_expected=error)
+
+    async def write(self, addr, data, strb=-1, error=False):
+        await self.apb.write(addr, data, strb=strb, error_expected=error)
+
+    async def status(self):
+        return await self.read(REG["STATUS"])
+
+    async def mem_status(self, cid):
+        word = await self.read(REG["MEM_STATUS"] + 4 * (cid // 8))
+        return (word >> (4 * (cid % 8))) & 0xF
+
+    async def all_status(self):
+        result = []
+        for i in range((self.nc + 7) // 8):
+            word = await self.read(REG["MEM_STATUS"] + 4 * i)
+            result += [(word >> (4 * k)) & 0xF for k in range(8)]
+        return result[:self.nc]
+
+    async def wait_idle(self, limit=400000, poll=16):
+        start = self.cycle
+        while True:
+            if not (await self.status()) & ST_BUSY:
+                return self.cycle - start
+            assert self.cycle - start < limit, "still busy after %d cycles" % limit
+            await ClockCycles(self.dut.clk, poll)
+
+    async def power_on(self, limit=20000):
+        """Wait for the power-on load; returns cycles until repair_done."""
+        start = self.cycle
+        while not int(self.dut.repair_done.value):
+            await RisingEdge(self.dut.clk)
+            assert self.cycle - start < limit, "repair_done not reached"
+        await self.wait_idle(limit)
+        return self.cycle - start
+
+    async def load_program(self, program):
+        for e, (ops, ctrl) in enumerate(encode_program(program)):
+            await self.write(REG["UC_OPS"] + 8 * e, ops)
+            await self.write(REG["UC_CTRL"] + 8 * e, ctrl)
+
+    async def enable(self, collars):
+        words = [0] * 8
+        for c in collars:
+            words[c // 32] |= 1 << (c % 32)
+        for i, word in enumerate(words):
+            await self.write(REG["ENABLE"] + 4 * i, word)
+
+    async def command(self, opcode):
+        """Write CMD; returns the cycle in which the write completed."""
+        count = len(self.cmd_writes)
+        await self.write(REG["CMD"], OPC.get(opcode, opcode))
+        assert len(self.cmd_writes) > count, "CMD write not seen"
+        return self.cmd_writes[count][0]
+
+    async def run(self, opcode, collars, program=None, limit=400000):
+        if program is not None:
+            await self.load_program(program)
+        await self.enable(collars)
+        t0 = await self.command(opcode)
+        await self.wait_idle(limit)
+        return t0
+
+    async def rrf_read(self, cid):
+        """Repair register file word: (Repair of valid spares, fields, flags)."""
+        await self.write(REG["RRF_ADDR"], cid)
+        await self.write(REG["RRF_CMD"], 1)
+        for _ in range(200):
+            if (await self.status()) & ST_RRF_READY:
+                break
+        else:
+            raise AssertionError("RRF_READY stays low after RRF_CMD read")
+        fields = []
+        for i in range(4):
+            word = await self.read(REG["RRF_DATA"] + 4 * i)
+            fields += [word & 0xFFFF, word >> 16]
+        flags = await self.read(REG["RRF_FLAGS"])
+        repair = Repair()
+        for s, field in enumerate(fields):
+            if field >> 15:
+                if s < 4:
+                    repair.rows[s] = field & 0x3FFF
+                else:
+                    repair.cols[s - 4] = field & 0x3FFF
+        return repair, fields, flags
+
+    async def rrf_write(self, cid, fields, flags=0):
+        for i in range(4):
+            await self.write(REG["RRF_DATA"] + 4 * i,
+                             fields[2 * i] | (fields[2 * i + 1] << 16))
+        await self.write(REG["RRF_FLAGS"], flags)
+        await self.write(REG["RRF_ADDR"], cid)
+        await self.write(REG["RRF_CMD"], 2)
+        for _ in range(200):
+            if (await self.status()) & ST_RRF_READY:
+                return
+        raise AssertionError("RRF_READY stays low after RRF_CMD write")
+
+    # -------------------------------------------------------------------------
+    # SRAM faults
+    # -------------------------------------------------------------------------
+    async def clear_faults(self):
+        await RisingEdge(self.dut.clk)
+        self.dut.fault_clear.value = 1
+        await RisingEdge(self.dut.clk)
+        self.dut.fault_clear.value = 0
+
+    async def load_faults(self, cid, faults):
+        assert len(faults) <= 16
+        dut = self.dut
+        for index, fault in enumerate(faults):
+            await RisingEdge(dut.clk)
+            dut.fault_we.value = 1
+            dut.fault_collar.value = cid
+            dut.fault_index.value = index
+            dut.fault_data.value = fault_entry(self.descs[cid], fault)
+        await RisingEdge(dut.clk)
+        dut.fault_we.value = 0
+
+    def sram_errors(self):
+        return int(self.dut.sram_errors.value)
+
+    # -------------------------------------------------------------------------
+    # Functional port
+    # -------------------------------------------------------------------------
+    def _set_field(self, name, cid, value, width):
+        mask = ((1 << width) - 1) << (cid * width)
+        self.func[name] = (self.func[name] & ~mask) | ((value << (cid * width)) & mask)
+        getattr(self.dut, "func_" + name).value = self.func[name]
+
+    async def func_access(self, cid, write, addr, data=0, mask=None):
+        """One functional access; returns read data after the read latency."""
+        desc = self.descs[cid]
+        dut = self.dut
+        if mask is None:
+            mask = (1 << desc.width) - 1
+        await RisingEdge(dut.clk)
+        assert not (int(dut.func_busy.value) >> cid) & 1, "func_busy high"
+        self._set_field("req", cid, 1, 1)
+        self._set_field("we", cid, int(write), 1)
+        self._set_field("addr", cid, addr, self.aw)
+        self._set_field("wdata", cid, data, self.dw)
+        self._set_field("wmask", cid, mask, self.dw)
+        await RisingEdge(dut.clk)
+        self._set_field("req", cid, 0, 1)
+        self._set_field("we", cid, 0, 1)
+        if write:
+            return None
+        for _ in range(desc.read_lat - 1):
+            await RisingEdge(dut.clk)
+        await ReadOnly()
+        value = (int(dut.func_rdata.value) >> (cid * self.dw)) & ((1 << desc.width) - 1)
+        await RisingEdge(dut.clk)
+        return value
+
+
+# =============================================================================
+# Checks
+# =============================================================================
+def row_spare(repair, row):
+    """Spare row serving a logical row; the highest matching index wins."""
+    hits = [index for index, addr in (repair.rows.items() if repair else ())
+            if addr == row]
+    return max(hits) if hits else None
+
+
+def col_spares(repair, width):
+    """(IO, spare IO) pairs written in parallel: every valid spare naming an IO."""
+    return sorted((io, index) for index, io in (repair.cols.items() if repair else ())
+                  if io < width)
+
+
+def port_image(desc, op, repair, dw):
+    """Expected SRAM-port fields of one planned OP under a repair."""
+    spare = row_spare(repair, op.row)
+    io_mask = (1 << desc.width) - 1
+    wdata, wmask = 0, 0
+    if op.write:
+        wdata, wmask = op.expected & io_mask, io_mask
+        for io, j in col_spares(repair, desc.width):
+            wdata |= ((op.expected >> io) & 1) << (dw + j)
+            wmask |= 1 << (dw + j)
+    return (bool(op.write), op.addr, spare is not None, spare or 0, wdata, wmask)
+
+
+def compare_ops(cid, desc, planned, seen, dw, repair=None):
+    """Port OPs against the plan, in content and cycle; returns errors."""
+    errors = []
+    if len(seen) != len(planned):
+        errors.append("collar %d: %d OPs at the port, %d planned"
+                      % (cid, len(seen), len(planned)))
+    base = seen[0].cycle if seen else 0
+    for index, (plan, got) in enumerate(zip(planned, seen)):
+        want = port_image(desc, plan, repair, dw)
+        have = (bool(got.write), got.addr, bool(got.spare_en),
+                got.spare_row if got.spare_en else 0,
+                got.wdata if got.write else 0, got.wmask if got.write else 0)
+        if want != have:
+            errors.append("collar %d OP %d (%s@%d cycle +%d): planned %r, port %r"
+                          % (cid, index, "W" if plan.write else "R", plan.addr,
+                             plan.cycle, want, have))
+        elif got.cycle - base != plan.cycle:
+            errors.append("collar %d OP %d (%s@%d) on cycle +%d, planned +%d"
+                          % (cid, index, "W" if plan.write else "R", plan.addr,
+                             got.cycle - base, plan.cycle))
+        if len(errors) > 5:
+            break
+    return errors
+
+
+# =============================================================================
+# Simulator runs
+# =============================================================================
+SIM_ARGS = [
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "-Wno-TIMESCALEMOD",
+    "-O2",
+]
+
+
+def build_dir(name):
+    return ROOT / "build" / "sim" / name
+
+
+_BUILT = set()
+
+
+def up_to_date(name, toplevel):
+    """The simulator is newer than every RTL and testbench source."""
+    binary = build_dir(name) / toplevel
+    if not binary.exists():
+        return False
+    newest = max(path.stat().st_mtime for pattern in ("rtl/**/*.sv", "rtl/**/*.f", "dv/tb/*.sv", "dv/tb/*.vlt")
+                 for path in ROOT.glob(pattern))
+    return binary.stat().st_mtime > newest
+
+
+def _private_runner_class():
+    from cocotb_tools.runner import Verilator
+
+    class PrivateVerilator(Verilator):
+        """Verilator runner without --public-flat-rw; hmb_tb_top.vlt makes the
+        testbench top's signals public instead."""
+
+        def _build_command(self):
+            commands = super()._build_command()
+            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
+            return commands
+
+    return PrivateVerilator
+
+
+def _PrivateVerilator():
+    return _private_runner_class()()
+
+
+def sim_build(name, toplevel, sources, file_lists=(), parameters=None):
+    """Build a simulator once per process."""
+    from cocotb_tools import runner as cocotb_runner
+
+    if name in _BUILT or up_to_date(name, toplevel):
+        return
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
+    runner = _PrivateVerilator()
+    args = list(SIM_ARGS)
+    for item in file_lists:
+        args += ["-f", str(item)]
+    runner.build(
+        sources=[cocotb_runner.VerilatorControlFile(ROOT / "dv" / "tb" / "hmb_tb_top.vlt")]
+        + [str(ROOT / source) for source in sources],
+        hdl_toplevel=toplevel,
+        build_args=args,
+        parameters=parameters or {},
+        build_dir=build_dir(name),
+        cwd=ROOT,
+        timescale=("1ns", "1ps"),
+    )
+    _BUILT.add(name)
+
+
+def sim_run(name, toplevel, module, testcase=None, seed=1):
+    """Run one cocotb test (or all of a module); returns (tests, failures)."""
+    from cocotb_tools.check_results import get_results
+    from cocotb_tools.runner import get_runner
+
+    label = testcase or "all"
+    folder = build_dir(name) / ("run_" + label)
+    folder.mkdir(parents=True, exist_ok=True)
+    results = folder / "results.xml"
+    if results.exists():
+        results.unlink()
+    runner = get_runner("verilator")
+    try:
+        runner.test(
+            hdl_toplevel=toplevel,
+            hdl_toplevel_lang="verilog",
+            test_module=module,
+            testcase=testcase,
+            seed=seed,
+            plusargs=["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
+            + os.environ.get("HMB_PLUSARGS", "").split(),
+            extra_env=dict(PYTHONPATH=os.pathsep.join(
+                [str(ROOT / "dv" / "tests"), str(ROOT / "dv" / "model"),
+                 os.environ.get("PYTHONPATH", "")])),
+            build_dir=build_dir(name),
+            test_dir=folder,
+            results_xml=str(results),
+            log_file=folder / "sim.log",
+        )
+    except (SystemExit, RuntimeError):
+        pass
+    if not results.exists():
+        return 0, 1
+    return get_results(results)
+
+
+def sim_run_many(name, toplevel, module, testcases, seed=1, jobs=None):
+    """Run cocotb tests in parallel simulator processes; returns name -> result."""
+    import concurrent.futures
+
+    jobs = jobs or os.cpu_count() or 4
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {case: pool.submit(sim_run, name, toplevel, module, case, seed)
+                   for case in testcases}
+        return {case: future.result() for case, future in futures.items()}
+
+
+def sim_log(name, testcase):
+    path = build_dir(name) / ("run_" + testcase) / "sim.log"
+    return path.read_text() if path.exists() else ""
+
+
+def simulate(name, toplevel, module, sources, file_lists=(), parameters=None,
+             testcase=None, seed=1):
+    """Build and run; fails when a test fails or nothing ran."""
+    sim_build(name, toplevel, sources, file_lists, parameters)
+    total, failed = sim_run(name, toplevel, module, testcase, seed)
+    assert total > 0, "no test ran (see %s)" % (build_dir(name) / ("run_" + (testcase or "all")))
+    assert failed == 0, "%d of %d tests failed\n%s" % (
+        failed, total, failure_text(sim_log(name, testcase or "all")))
+
+
+def failure_text(log):
+    """The assertion lines of a simulator log."""
+    lines = log.splitlines()
+    keep = [i for i, line in enumerate(lines)
+            if "%Error" in line or "failed" in line or "Error:" in line]
+    out = []
+    for index in keep[:4]:
+        out += [line.strip() for line in lines[index:index + 12]]
+    return "\n".join(out[-60:])
+
+
+# =============================================================================
+# Cover points
+# =============================================================================
+from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db  # noqa: E402
+
+COLLAR_BINS = list(range(16))
+
+
+@CoverPoint("top.command.opcode", xf=lambda op, busy: op, bins=list(range(16)))
+@CoverPoint("top.command.busy", xf=lambda op, busy: busy, bins=[False, True])
+@CoverCross("top.command.opcode_x_busy",
+            items=["top.command.opcode", "top.command.busy"])
+def cover_command(op, busy):
+    pass
+
+
+@CoverPoint("top.march.collar", xf=lambda cid, key, variant: cid, bins=COLLAR_BINS)
+@CoverPoint("top.march.algorithm", xf=lambda cid, key, variant: key,
+            bins=list(ALGORITHMS))
+@CoverPoint("top.march.variant", xf=lambda cid, key, variant: variant,
+            bins=["plain", "col_checker", "row_stripe", "col_stripe", "loop_pause"])
+def cover_march(cid, key, variant):
+    pass
+
+
+@CoverPoint("top.memory.status", xf=lambda status, command: status,
+            bins=list(range(7)))
+@CoverPoint("top.memory.command", xf=lambda status, command: command,
+            bins=["TEST", "REPAIR"])
+@CoverCross("top.memory.status_x_command",
+            items=["top.memory.status", "top.memory.command"])
+def cover_status(status, command):
+    pass
+
+
+@CoverPoint("top.fault.kind", xf=lambda kind, space: kind, bins=FAULT_KINDS)
+@CoverPoint("top.fault.space", xf=lambda kind, space: space,
+            bins=["MAIN", "SPARE_ROW", "SPARE_IO"])
+def cover_fault(kind, space):
+    pass
+
+
+@CoverPoint("top.repair.rows", xf=lambda rows, cols: rows, bins=list(range(5)))
+@CoverPoint("top.repair.cols", xf=lambda rows, cols: cols, bins=list(range(5)))
+def cover_repair(rows, cols):
+    pass
+
+
+@CoverPoint("top.event.kind", xf=lambda kind: kind,
+            bins=["reset_power_on", "reset_march", "reset_load", "abort_march",
+                  "abort_analysis", "abort_load", "cmd_while_busy",
+                  "refused_option", "weight_skip", "budget_hold",
+                  "fail_last_read_before_reversal", "word_fails_equal_spares",
+                  "must_row_covers_stored", "irreparable", "second_round"])
+def cover_event(kind):
+    pass
+
+
+def export_coverage(name):
+    folder = ROOT / "build" / "coverage"
+    folder.mkdir(parents=True, exist_ok=True)
+    coverage_db.export_to_xml(filename=str(folder / ("top_%s.xml" % name)))
