@@ -541,13 +541,17 @@ def sim_build(name, toplevel, sources, file_lists=(), parameters=None):
     if name in _BUILT or up_to_date(name, toplevel):
         return
     cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
-    runner = _PrivateVerilator()
     args = list(SIM_ARGS)
     for item in file_lists:
         args += ["-f", str(item)]
+    sources = [str(ROOT / source) for source in sources]
+    if toplevel == "hmb_tb_top":
+        runner = _PrivateVerilator()
+        sources = [cocotb_runner.VerilatorControlFile(ROOT / "dv" / "tb" / "hmb_tb_top.vlt")] + sources
+    else:
+        runner = cocotb_runner.get_runner("verilator")
     runner.build(
-        sources=[cocotb_runner.VerilatorControlFile(ROOT / "dv" / "tb" / "hmb_tb_top.vlt")]
-        + [str(ROOT / source) for source in sources],
+        sources=sources,
         hdl_toplevel=toplevel,
         build_args=args,
         parameters=parameters or {},
