@@ -128,7 +128,7 @@ def run_one(row, timeout, keep):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("ids", nargs="*", help="mutant ids, all by default")
+    parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
     parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per mutant")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -136,7 +136,10 @@ def main():
                         help="skip the unmutated runs (their results are then assumed)")
     args = parser.parse_args()
 
-    rows = [row for row in load_rows() if not args.ids or row["id"] in args.ids]
+    rows = load_rows()
+    if args.ids:
+        rows = sorted((row for row in rows if row["id"] in args.ids),
+                      key=lambda row: args.ids.index(row["id"]))
     WORK.mkdir(parents=True, exist_ok=True)
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:

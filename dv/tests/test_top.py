@@ -140,6 +140,11 @@ async def smoke(dut):
 
     # access rules
     await env.write(REG["ID"], 0, error=True)
+    for name in ("CONFIG", "STATUS", "CNT_PASS", "CNT_FAIL", "CNT_REPAIR", "CNT_IRREP",
+                 "CNT_TAGERR", "RUN_CYCLES", "MEM_STATUS"):
+        before = await env.read(REG[name])
+        await env.write(REG[name], 0xFFFFFFFF, error=True)
+        assert await env.read(REG[name]) == before, "%s changed by a write" % name
     await env.write(0x038, 0, error=True)
     await env.read(0x038, error=True)
     await env.write(REG["ENABLE"], 0xFFFFFFFF)

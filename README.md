@@ -84,8 +84,9 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make elab` | Yosys elaboration of every build, fails on any latch, loop, undriven or multiply driven net |
 | `make test` | every unit bench and top-level test (`python -m pytest dv`) |
 | `make nrr` | the 20,000-map normalized repair rate run |
-| `make mutants` | the mutant table, each mutant against its test |
-| `bash .ci/run` | the CI flow: lint, test and elab from a clean clone |
+| `make mutants` | the whole mutant table (deliberate test bugs), each mutant against its test |
+| `make mutants-ci` | the mutants with a kill on record |
+| `bash .ci/run` | the CI flow: lint, test, elab and `mutants-ci` from a clean clone |
 
 ## Measured Results
 
@@ -111,3 +112,4 @@ Each line gives an open item and its reason.
 - A looping zero-length pause reached directly from another looping zero-length pause, on a single-word memory with one-operation elements, costs one idle cycle per step. It is allowed by the sequencer's checker and not covered by a test.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - A CI run takes well over the ten-minute aim, mostly in Verilator builds of the top level.
+- Only 8 of the 30 mutants have a verdict (`dv/mutants/results.rst`), because a full `make mutants` takes about 80 to 100 minutes with one top-level build per mutant. CI runs the three killed rows (M02, M26, M29) and M09, killed in an earlier run. M01, M17, M18 and M19 survive and are argued equivalent there but not proven, and M21 survives as a real gap (no test aborts a REPAIR command in its third round).
