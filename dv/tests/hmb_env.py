@@ -515,23 +515,18 @@ def up_to_date(name, toplevel):
     return binary.stat().st_mtime > newest
 
 
-def _private_runner_class():
+def _private_runner():
+    """Verilator runner without --public-flat-rw; hmb_tb_top.vlt makes the
+    testbench top's signals public instead."""
     from cocotb_tools.runner import Verilator
 
     class PrivateVerilator(Verilator):
-        """Verilator runner without --public-flat-rw; hmb_tb_top.vlt makes the
-        testbench top's signals public instead."""
-
         def _build_command(self):
             commands = super()._build_command()
             commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
             return commands
 
-    return PrivateVerilator
-
-
-def _PrivateVerilator():
-    return _private_runner_class()()
+    return PrivateVerilator()
 
 
 def sim_build(name, toplevel, sources, file_lists=(), parameters=None):
@@ -546,7 +541,7 @@ def sim_build(name, toplevel, sources, file_lists=(), parameters=None):
         args += ["-f", str(item)]
     sources = [str(ROOT / source) for source in sources]
     if toplevel == "hmb_tb_top":
-        runner = _PrivateVerilator()
+        runner = _private_runner()
         sources = [cocotb_runner.VerilatorControlFile(ROOT / "dv" / "tb" / "hmb_tb_top.vlt")] + sources
     else:
         runner = cocotb_runner.get_runner("verilator")
