@@ -358,9 +358,36 @@ The register map is given in the table below.
      - RW
      - 0
      - [7:0] fresh flag of spares 0..7.
+   * - 0x1B0
+     - FLOG_CTRL
+     - RW, idle only
+     - 0
+     - [7:0] STOP_N: stop on this fail of a memory, 0 never (15.2).
+   * - 0x1B4
+     - FLOG_STATUS
+     - RO
+     - 0
+     - [7:0] COUNT: entries held, [31:16] DROPPED: fails not logged, saturating.
+   * - 0x1B8
+     - FLOG_PTR
+     - RW
+     - 0
+     - [6:0] entry read through FLOG_DATA.
+   * - 0x1C0 + 4w
+     - FLOG_DATA[w], w = 0..6
+     - RO
+     - 0
+     - Word ``w`` of the entry at FLOG_PTR (15.3).
+   * - 0x1E0
+     - FUSE_STATUS
+     - RO
+     - 0
+     - [9:0] NEXT: first blank record, [25:16] BAD: records ignored at the last sense.
 
 Memories beyond ``NC`` read as zero in ENABLE and MEM_STATUS, and their enable
-bits cannot be set. STATUS.RRF_READY is low from reset to the end of the clear
+bits cannot be set. The FLOG registers read as zero and FLOG_CTRL ignores
+writes when ``FAIL_LOG_EN`` is 0, and FUSE_STATUS reads as zero when
+``FUSE_EN`` is 0. STATUS.RRF_READY is low from reset to the end of the clear
 pass and while an RRF_CMD access is in progress.
 
 5. Commands
@@ -385,25 +412,26 @@ A write to CMD starts a command. The table below lists the opcodes.
      - Test with analysis, repair write-back, chain reload and retest rounds (5.3).
    * - 3
      - DIAG
-     - Diagnosis with the fail log. Refused when ``FAIL_LOG_EN`` is 0.
+     - Diagnosis with the fail log, one memory at a time (15). Refused when ``FAIL_LOG_EN`` is 0.
    * - 4
      - LOAD
      - Reload every chain from the repair register file and check it.
    * - 5
      - FUSE_SENSE
-     - Sense the fuses and merge them. Refused when ``FUSE_EN`` is 0.
+     - Sense the fuses, merge them and reload the chains (12.3). Refused when ``FUSE_EN`` is 0.
    * - 6
      - FUSE_PROG
-     - Program every valid spare not yet fused. Refused when ``FUSE_EN`` is 0.
+     - Program every valid spare not yet fused (12.4). Refused when ``FUSE_EN`` is 0.
    * - 7
      - RESUME
-     - Continue a stopped diagnosis. Taken only while STATUS.STOPPED is set.
+     - Continue a stopped diagnosis (15.2). Taken only while STATUS.STOPPED is set.
    * - 8
      - ABORT
      - Taken in any state (5.5).
 
 A command written while STATUS.BUSY is set is ignored and sets ERROR.CMD,
-except ABORT and, while stopped, RESUME. An unknown or refused opcode also
+except ABORT and, while stopped, RESUME. RESUME while not stopped sets
+ERROR.CMD. An unknown or refused opcode also
 sets ERROR.CMD. An ABORT while idle does nothing. BUSY is set from the cycle
 after the command write until the command ends. At every end IRQ.DONE is set.
 The power-on sequence (11.5) also holds BUSY.
@@ -477,8 +505,11 @@ released. A chain load in progress finishes. Every memory still TESTING is
 set to NOT_TESTED. In a REPAIR command, every memory repaired in the current
 round that has not passed its retest loses the spares whose fresh flag is set,
 is set to NOT_TESTED, and the chains are reloaded before the command ends.
-ABORT and another command can never meet in one cycle because CMD holds one
-opcode.
+During FUSE_PROG, ABORT lets the record being programmed finish, including
+its verify and fused flag, and the command ends there. ABORT has no effect on
+LOAD and FUSE_SENSE, which run to their end. In DIAG, ABORT while running or
+stopped ends the memory with END and the command as above. ABORT and another
+command can never meet in one cycle because CMD holds one opcode.
 
 6. Test Bus
 ===========
@@ -906,8 +937,11 @@ is held and commands are refused until the load ends.
 12. Fuses
 =========
 
-The fuse controller is not present in this release. Its record format is fixed
-here so that fuse images stay compatible.
+12.1 Record format
+------------------
+
+The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in every build).
+The image is append-only. Each record names one spare, as shown below.
 
 .. list-table:: Fuse record (32 bits)
    :header-rows: 1
@@ -923,13 +957,57 @@ here so that fuse images stay compatible.
    * - 21:20
      - spare index
    * - 19:6
-     - address
+     - address (row address, or IO index)
    * - 5:0
      - check: bit ``i`` is the XOR of record bits ``6 + i``, ``12 + i``, ``18 + i``, ``24 + i`` and ``30 + i`` (those below 32)
 
+A record with all 32 bits zero is blank and ends the image. A record that is
+not blank is valid when its marker is set, its check matches, its collar is
+below ``NC`` and its spare index is below the descriptor's spare count of its
+kind. Any other record that is not blank is bad. A bad record is ignored,
+counted in FUSE_STATUS.BAD and sets ERROR.FUSE, and the records after it are
+still read. This covers a record left half-programmed by a reset or power
+loss, because the marker is programmed first.
+
+12.2 Macro timing
+-----------------
+
 The macro returns a sensed record on ``efuse_rvalid`` at least one cycle after
 ``efuse_sense``. A bit is programmed by holding ``efuse_prog`` for at least 16
-cycles with ``efuse_addr`` and ``efuse_bit`` stable.
+cycles with ``efuse_addr`` and ``efuse_bit`` stable. A shorter pulse may leave
+the bit blank. A programmed bit never returns to zero.
+
+12.3 Sense and merge
+--------------------
+
+A sense reads the records from index 0 upward until the first blank record or
+the end of the array. FUSE_STATUS.NEXT is set to the index of that blank
+record (``FUSE_RECORDS`` when the array is full) and FUSE_STATUS.BAD to the
+number of bad records read. Each valid record is merged into its collar's
+repair register file word as it is sensed: its spare becomes valid and fused,
+its fresh flag is cleared and its address is the record's. Records merge in
+index order, so a later valid record for the same spare replaces the earlier
+one.
+
+After every ``clk`` reset the sense runs beside the clear pass (11.1), and the
+chain load starts when both have ended. FUSE_SENSE runs the same sense on the
+current file contents, without a clear pass, and then reloads the chains. The
+command ends when the load ends.
+
+12.4 Program
+------------
+
+FUSE_PROG visits the collars in ascending ID and, in each, row spares 0 to 3
+and then column spares 0 to 3. For every spare that is valid and not fused it
+writes one record at FUSE_STATUS.NEXT. The record's 1 bits are programmed one
+at a time, the marker first and the others in ascending order, each with a
+pulse of exactly 16 cycles. The record is then sensed and compared. On a match
+the spare's fused flag is set and NEXT advances. On a mismatch NEXT still
+advances past the record, ERROR.FUSE is set and the command ends. When a spare
+is left to program and NEXT equals ``FUSE_RECORDS``, ERROR.FUSE is set and the
+command ends. A spare is marked fused only after its record has verified.
+FUSE_PROG with nothing to program ends at once. The fused flags are the only
+change to the repair register file, and no chain load follows.
 
 13. Errors
 ==========
@@ -955,6 +1033,14 @@ The table below gives the behaviour for each error case.
      - ERROR.LOAD, STATUS.LOAD_ERROR, ``repair_done`` low.
    * - Fail with a tag not in flight or from an unselected collar
      - Dropped, CNT_TAGERR, ERROR.TAG.
+   * - Bad fuse record at a sense
+     - Record ignored, FUSE_STATUS.BAD, ERROR.FUSE.
+   * - Fuse array full or program verify mismatch
+     - FUSE_PROG ends, ERROR.FUSE.
+   * - Fail log full
+     - Fail not logged, FLOG_STATUS.DROPPED.
+   * - FLOG_DATA read while BUSY is set and STOPPED is not
+     - PSLVERR, read data zero.
 
 14. Workload and Metrics
 ========================
@@ -977,3 +1063,134 @@ memories. The normalized repair rate is the number of repaired memories over
 the number of repairable memories, where repairable is decided by the
 reference model's exhaustive search. The target is a normalized repair rate of
 at least 99.9% over 20,000 maps, with every miss printed.
+
+
+15. Diagnosis and Fail Log
+==========================
+
+15.1 DIAG
+---------
+
+DIAG first sets every memory's status to NOT_TESTED, clears the result
+counters and clears the log. It then runs the enabled memories one at a time
+in ascending collar-ID order, always in slot 0, under the same budget rule as
+TEST. Each memory runs the whole program and ends PASS or FAIL as in TEST.
+Nothing is written to the repair register file. Every attributed fail of the
+running memory is logged, including the fails of operations issued before a
+stop.
+
+15.2 Stop and resume
+--------------------
+
+The fail count of a memory starts at zero when the memory starts and again at
+every RESUME. When the count reaches FLOG_CTRL.STOP_N (values above 96 are
+taken as 96), the slot stops issuing. Operations already issued are completed
+and their fails are logged and counted. STATUS.STOPPED is set once the results
+of every issued operation have reached the log, and BUSY stays set. If END has
+already been issued when the count reaches STOP_N, the memory completes
+normally and the command goes on.
+
+RESUME is taken only while STOPPED is set. It clears STOPPED and the log, and
+the slot continues with the first operation it had not issued, at the same
+element, operation, address, loop count and remaining pause length. Apart from
+the gap, the SRAM therefore sees exactly the operation sequence of an
+uninterrupted run, and every fail is logged once. ABORT while stopped sends
+END, sets the memory NOT_TESTED and ends the command.
+
+15.3 Log
+--------
+
+The log holds ``FLOG_DEPTH`` = 128 entries, enough for the 96th fail and one
+full round trip of fails after it. Entries are written in arrival order. A
+fail that arrives with 128 entries held is not logged and increments
+FLOG_STATUS.DROPPED. The log is read one entry at a time through FLOG_PTR and
+FLOG_DATA. A read of FLOG_DATA[6] increments FLOG_PTR, wrapping from 127 to
+0, so seven reads per entry dump the log in order. An entry at or above COUNT
+reads as zero. FLOG_DATA reads are refused with PSLVERR while BUSY is set and
+STOPPED is not, and reads of the other FLOG registers are always served. The
+entry words are listed below.
+
+.. list-table:: Fail log entry
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - [7:0], [11:8], [14:12], [23:16]
+     - Collar ID, element, operation index, loop count.
+   * - 1
+     - [13:0], [19:16]
+     - Logical row, logical column-mux position.
+   * - 2 to 5
+     - [31:0]
+     - Fail bits ``32(w-2)`` to ``32(w-2) + 31``.
+   * - 6
+     - [15:0]
+     - Fail bits 128 to 143.
+
+
+16. TAP
+=======
+
+16.1 Controller and instructions
+--------------------------------
+
+The TAP follows IEEE 1149.1: the 16-state controller, a 4-bit instruction
+register that captures ``0101``, and no boundary-scan register. ``tdo``
+changes on the falling edge of ``tck``, and ``tdo_en`` is high only in
+Shift-IR and Shift-DR. Test-Logic-Reset selects IDCODE. The instructions are
+listed below. Every other code selects BYPASS.
+
+.. list-table:: TAP instructions
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Data register
+   * - 0x1
+     - IDCODE
+     - 32 bits, captures 0x1484D001.
+   * - 0x4
+     - REG_ACCESS
+     - 46 bits (16.2).
+   * - 0xF
+     - BYPASS
+     - 1 bit, captures 0.
+
+16.2 Register access
+--------------------
+
+REG_ACCESS shifts LSB first. On Update-DR with START set, the TAP starts one
+register access with the shifted fields, unless an access is still pending,
+in which case the update is ignored. Writes use all four byte strobes.
+Capture-DR loads the result of the last completed access.
+
+.. list-table:: REG_ACCESS data register
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in
+     - Captured
+   * - 31:0
+     - write data
+     - read data of the last completed access (zero for a write)
+   * - 43:32
+     - byte address
+     - bit 32 READY: no access pending, bit 33 ERROR: the last access was refused as PSLVERR would be
+   * - 44
+     - write
+     - 0
+   * - 45
+     - START
+     - 0
+
+An access crosses to ``clk`` by a four-phase request and acknowledge through
+two-flop synchronizers. The address and data are held stable while the
+request is up, and the read data while the acknowledge is up. With ``tck`` at
+50 MHz and ``clk`` at 480 MHz an access completes well within the
+Run-Test/Idle cycles of one scan. A ``clk`` reset during an access leaves it
+pending, so READY stays low until Test-Logic-Reset or ``trst_n`` cancels it.
+A ``tck`` reset cancels the access on the TAP side, and the ``clk`` side
+finishes it and discards the answer.
+

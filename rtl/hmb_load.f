@@ -12,5 +12,7 @@ rtl/build/load/hmb_build_pkg.sv
 -f rtl/rrf/rrf.f
 -f rtl/rdist/rdist.f
 -f rtl/access/access.f
+-f rtl/fuse/fuse.f
+-f rtl/flog/flog.f
 rtl/top/hmb_ctrl.sv
 rtl/top/hmb_top.sv

@@ -1,2 +1,3 @@
 rtl/access/hmb_apb.sv
 rtl/access/hmb_csr.sv
+rtl/access/hmb_tap.sv

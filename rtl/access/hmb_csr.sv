@@ -23,9 +23,16 @@ module hmb_csr
     hmb_rrf_if.req_port rrf,
     hmb_load_if.mon     load,
     hmb_afail_if.err    tag_err,
+    hmb_fuse_if.csr     fuse,
+    hmb_diag_if.csr     diag,
 
     output logic irq
 );
+
+  // fail log registers not yet decoded
+  assign diag.stop_n   = '0;
+  assign diag.rd_req   = 1'b0;
+  assign diag.rd_entry = '0;
 
   // ===========================================================================
   // Geometry

@@ -65,4 +65,6 @@ interface hmb_slot_if #(
   );
 
   modport ra2(input start, input mem, input mode, output released);
+
+  modport flog(input start, input mem, input mode);
 endinterface

@@ -11,3 +11,5 @@ rtl/if/hmb_rrf_if.sv
 rtl/if/hmb_uc_if.sv
 rtl/if/hmb_run_if.sv
 rtl/if/hmb_load_if.sv
+rtl/if/hmb_fuse_if.sv
+rtl/if/hmb_diag_if.sv

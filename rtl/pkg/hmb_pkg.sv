@@ -47,6 +47,13 @@ package hmb_pkg;
   localparam int unsigned CHAIN_HDR_W = 32;
   localparam logic [31:0] CHAIN_HEADER = 32'h484D_4200;
   localparam logic [31:0] HMB_ID = 32'h484D_4201;
+  localparam logic [31:0] TAP_IDCODE = 32'h1484_D001;
+  localparam int unsigned FLOG_DEPTH = 128;
+  localparam int unsigned FLOG_AW = 7;
+  localparam int unsigned FLOG_CNT_W = 8;
+  localparam int unsigned FLOG_STOP_MAX = 96;
+  localparam int unsigned FLOG_WORDS = 7;
+  localparam int unsigned FUSE_CNT_W = 10;
 
   // ===========================================================================
   // Test bus command
@@ -174,6 +181,27 @@ package hmb_pkg;
   localparam int unsigned RRF_W = $bits(rrf_word_t);
 
   // ===========================================================================
+  // Fuse record
+  // ===========================================================================
+  typedef struct packed {
+    logic                programmed;
+    logic [COLLAR_W-1:0] collar;
+    logic                kind;
+    logic [SPARE_W-1:0]  index;
+    logic [ROW_W-1:0]    addr;
+    logic [5:0]          check;
+  } fuse_rec_t;
+
+  // ===========================================================================
+  // Fail log entry
+  // ===========================================================================
+  typedef struct packed {
+    logic [COLLAR_W-1:0] collar;
+    hist_t               where;
+    logic [DATA_W-1:0]   bits;
+  } flog_entry_t;
+
+  // ===========================================================================
   // Fault state handed from RA1 to RA2
   // ===========================================================================
   typedef struct packed {
@@ -261,6 +289,18 @@ package hmb_pkg;
   localparam logic [REG_AW-1:0] REG_RRF_CMD = 12'h184;
   localparam logic [REG_AW-1:0] REG_RRF_DATA0 = 12'h190;
   localparam logic [REG_AW-1:0] REG_RRF_FLAGS = 12'h1A0;
+  localparam logic [REG_AW-1:0] REG_FLOG_CTRL = 12'h1B0;
+  localparam logic [REG_AW-1:0] REG_FLOG_STATUS = 12'h1B4;
+  localparam logic [REG_AW-1:0] REG_FLOG_PTR = 12'h1B8;
+  localparam logic [REG_AW-1:0] REG_FLOG_DATA0 = 12'h1C0;
+  localparam logic [REG_AW-1:0] REG_FUSE_STATUS = 12'h1E0;
+
+  // TAP instructions
+  localparam int unsigned TAP_IR_W = 4;
+  localparam logic [TAP_IR_W-1:0] IR_IDCODE = 4'h1;
+  localparam logic [TAP_IR_W-1:0] IR_REG_ACCESS = 4'h4;
+  localparam logic [TAP_IR_W-1:0] IR_BYPASS = 4'hF;
+  localparam int unsigned TAP_REG_DR_W = 46;
 
   // CTRL fields
   localparam int unsigned CTRL_ABORT_STOP = 0;
@@ -283,6 +323,15 @@ package hmb_pkg;
   // ===========================================================================
   // Helpers
   // ===========================================================================
+  // bit i covers record bits 6 + i, 12 + i, 18 + i, 24 + i and 30 + i
+  function automatic logic [5:0] fuse_check(input logic [31:0] rec);
+    for (int i = 0; i < 6; i++) begin
+      fuse_check[i] = rec[6+i] ^ rec[12+i] ^ rec[18+i] ^ rec[24+i];
+    end
+    fuse_check[0] = fuse_check[0] ^ rec[30];
+    fuse_check[1] = fuse_check[1] ^ rec[31];
+  endfunction
+
   function automatic logic [31:0] crc32_bit(input logic [31:0] crc, input logic bit_in);
     logic feedback;
     feedback  = crc[0] ^ bit_in;

@@ -10,6 +10,7 @@ module hmb_rdist
     input logic rst_n,
 
     hmb_load_if.rdist   load,
+    hmb_fuse_if.rdist   fuse,
     hmb_rrf_if.req_port rrf,
     hmb_chain_if.rdist  chain
 );
@@ -29,7 +30,7 @@ module hmb_rdist
   logic                  load_error;
   logic                  repair_done;
 
-  assign start    = !loading && (load.req || (power_on && load.rrf_ready));
+  assign start    = !loading && (load.req || (power_on && load.rrf_ready && fuse.sensed));
   assign load_end = loading && (&chain_done);
 
   always_ff @(posedge clk) begin

@@ -5,7 +5,10 @@
 module hmb_sched
   import hmb_pkg::*;
   import hmb_build_pkg::*;
-(
+#(
+    parameter bit FAIL_LOG_EN = 1'b0,
+    parameter bit FUSE_EN     = 1'b0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -13,8 +16,18 @@ module hmb_sched
     hmb_slot_if.sched   slot,
     hmb_report_if.sched report,
     hmb_rrf_if.req_port rrf,
-    hmb_load_if.sched   load
+    hmb_load_if.sched   load,
+    hmb_fuse_if.sched   fuse,
+    hmb_diag_if.sched   diag
 );
+
+  // fuse and diagnosis commands not yet sequenced
+  assign fuse.sense_start = 1'b0;
+  assign fuse.prog_start  = 1'b0;
+  assign fuse.abort       = 1'b0;
+  assign diag.arm         = 1'b0;
+  assign diag.resume      = 1'b0;
+
 
   // ===========================================================================
   // Parameters and types

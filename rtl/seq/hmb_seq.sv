@@ -12,8 +12,13 @@ module hmb_seq
           hmb_uc_if.seq    uc,
           hmb_slot_if.seq  slot,
           hmb_tbus_if.ctrl lanes,
-          hmb_afail_if.src afail
+          hmb_afail_if.src afail,
+          hmb_diag_if.seq  diag
 );
+
+  // diagnosis stop not yet implemented
+  assign diag.stopped = 1'b0;
+
 
   // ===========================================================================
   // Microcode store

@@ -67,6 +67,8 @@ module hmb_ctrl
   hmb_rrf_if rrf_dist ();
   hmb_rrf_if rrf_sched ();
   hmb_rrf_if rrf_csr ();
+  hmb_fuse_if fuse ();
+  hmb_diag_if diag ();
 
   assign busy = run.busy;
 
@@ -89,14 +91,27 @@ module hmb_ctrl
       .regs   (apb_reg.master)
   );
 
-  // TAP not present in this release
-  assign tap_reg.req   = 1'b0;
-  assign tap_reg.write = 1'b0;
-  assign tap_reg.addr  = '0;
-  assign tap_reg.wdata = '0;
-  assign tap_reg.wstrb = '0;
-  assign tdo           = 1'b0;
-  assign tdo_en        = 1'b0;
+  if (TAP_EN) begin : g_tap
+    hmb_tap u_tap (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .regs  (tap_reg.master),
+        .tck   (tck),
+        .trst_n(trst_n),
+        .tms   (tms),
+        .tdi   (tdi),
+        .tdo   (tdo),
+        .tdo_en(tdo_en)
+    );
+  end else begin : g_no_tap
+    assign tap_reg.req   = 1'b0;
+    assign tap_reg.write = 1'b0;
+    assign tap_reg.addr  = '0;
+    assign tap_reg.wdata = '0;
+    assign tap_reg.wstrb = '0;
+    assign tdo           = 1'b0;
+    assign tdo_en        = 1'b0;
+  end
 
   hmb_csr #(
       .FAIL_LOG_EN(FAIL_LOG_EN),
@@ -112,20 +127,27 @@ module hmb_ctrl
       .rrf    (rrf_csr.req_port),
       .load   (load.mon),
       .tag_err(afail.err),
+      .fuse   (fuse.csr),
+      .diag   (diag.csr),
       .irq    (irq)
   );
 
   // ===========================================================================
   // Scheduler and slots
   // ===========================================================================
-  hmb_sched u_sched (
+  hmb_sched #(
+      .FAIL_LOG_EN(FAIL_LOG_EN),
+      .FUSE_EN    (FUSE_EN)
+  ) u_sched (
       .clk   (clk),
       .rst_n (rst_n),
       .run   (run.sched),
       .slot  (slot.sched),
       .report(report.sched),
       .rrf   (rrf_sched.req_port),
-      .load  (load.sched)
+      .load  (load.sched),
+      .fuse  (fuse.sched),
+      .diag  (diag.sched)
   );
 
   hmb_seq u_seq (
@@ -134,8 +156,28 @@ module hmb_ctrl
       .uc   (uc.seq),
       .slot (slot.seq),
       .lanes(lanes),
-      .afail(afail.src)
+      .afail(afail.src),
+      .diag (diag.seq)
   );
+
+  // ===========================================================================
+  // Fail log
+  // ===========================================================================
+  if (FAIL_LOG_EN) begin : g_flog
+    hmb_flog u_flog (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .slot (slot.flog),
+        .afail(afail.dst),
+        .diag (diag.flog)
+    );
+  end else begin : g_no_flog
+    assign diag.stop     = 1'b0;
+    assign diag.rd_valid = 1'b0;
+    assign diag.rd_data  = '0;
+    assign diag.count    = '0;
+    assign diag.dropped  = '0;
+  end
 
   // ===========================================================================
   // Redundancy analysis
@@ -179,18 +221,40 @@ module hmb_ctrl
       .clk  (clk),
       .rst_n(rst_n),
       .load (load.rdist),
+      .fuse (fuse.rdist),
       .rrf  (rrf_dist.req_port),
       .chain(chain)
   );
 
-  // fuse controller not present in this release
-  assign rrf_fuse.req   = 1'b0;
-  assign rrf_fuse.we    = 1'b0;
-  assign rrf_fuse.addr  = '0;
-  assign rrf_fuse.wdata = '0;
-  assign efuse_addr     = '0;
-  assign efuse_sense    = 1'b0;
-  assign efuse_prog     = 1'b0;
-  assign efuse_bit      = '0;
+  if (FUSE_EN) begin : g_fuse
+    hmb_fuse u_fuse (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .fuse        (fuse.fuse),
+        .rrf         (rrf_fuse.req_port),
+        .load        (load.mon),
+        .efuse_addr  (efuse_addr),
+        .efuse_sense (efuse_sense),
+        .efuse_rvalid(efuse_rvalid),
+        .efuse_rdata (efuse_rdata),
+        .efuse_prog  (efuse_prog),
+        .efuse_bit   (efuse_bit)
+    );
+  end else begin : g_no_fuse
+    assign fuse.busy      = 1'b0;
+    assign fuse.done      = 1'b0;
+    assign fuse.sensed    = 1'b1;
+    assign fuse.err       = 1'b0;
+    assign fuse.next_rec  = '0;
+    assign fuse.bad_recs  = '0;
+    assign rrf_fuse.req   = 1'b0;
+    assign rrf_fuse.we    = 1'b0;
+    assign rrf_fuse.addr  = '0;
+    assign rrf_fuse.wdata = '0;
+    assign efuse_addr     = '0;
+    assign efuse_sense    = 1'b0;
+    assign efuse_prog     = 1'b0;
+    assign efuse_bit      = '0;
+  end
 
 endmodule
