@@ -93,3 +93,4 @@ clean:
 
 # Testbench makefiles set TEST_CMD or add their own targets.
 -include $(wildcard dv/*.mk)
+-include $(wildcard syn/*.mk)

@@ -15,4 +15,4 @@ test-model:
 # normalized repair rate over the workload maps, fails below the target
 nrr:
 	$(PYTHON) -m pytest -q -s dv/units/ra/test_ra.py -k nrr
-	@cat build/ra/nrr.txt
+	@cat $${HMB_BUILD:-build}/ra/nrr.txt

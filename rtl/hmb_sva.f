@@ -9,3 +9,5 @@
 -f rtl/rrf/rrf_sva.f
 -f rtl/rdist/rdist_sva.f
 -f rtl/access/access_sva.f
+-f rtl/fuse/fuse_sva.f
+-f rtl/flog/flog_sva.f

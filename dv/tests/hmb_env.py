@@ -14,6 +14,7 @@ from cocotbext.apb import ApbBus, ApbMaster
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 CASES = ROOT / "dv" / "tests" / "cases"
+BUILD = pathlib.Path(os.environ.get("HMB_BUILD", ROOT / "build"))
 # The runner hands this search path to the simulator, so both folders go in.
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
@@ -499,7 +500,7 @@ SIM_ARGS = [
 
 
 def build_dir(name):
-    return ROOT / "build" / "sim" / name
+    return BUILD / "sim" / name
 
 
 _BUILT = set()
@@ -535,7 +536,7 @@ def sim_build(name, toplevel, sources, file_lists=(), parameters=None):
 
     if name in _BUILT or up_to_date(name, toplevel):
         return
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = os.cpu_count() or 4
+    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("HMB_JOBS", os.cpu_count() or 4))
     args = list(SIM_ARGS)
     for item in file_lists:
         args += ["-f", str(item)]
@@ -597,7 +598,7 @@ def sim_run_many(name, toplevel, module, testcases, seed=1, jobs=None):
     """Run cocotb tests in parallel simulator processes; returns name -> result."""
     import concurrent.futures
 
-    jobs = jobs or os.cpu_count() or 4
+    jobs = jobs or int(os.environ.get("HMB_JOBS", os.cpu_count() or 4))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {case: pool.submit(sim_run, name, toplevel, module, case, seed)
                    for case in testcases}
@@ -689,6 +690,6 @@ def cover_event(kind):
 
 
 def export_coverage(name):
-    folder = ROOT / "build" / "coverage"
+    folder = BUILD / "coverage"
     folder.mkdir(parents=True, exist_ok=True)
     coverage_db.export_to_xml(filename=str(folder / ("top_%s.xml" % name)))

@@ -10,8 +10,9 @@ interface hmb_uc_if;
   logic              word;
   logic [      31:0] wdata;
   logic [      31:0] rdata;
+  logic              ready;
 
-  modport csr(output we, output elem, output word, output wdata, input rdata);
+  modport csr(output we, output elem, output word, output wdata, input rdata, input ready);
 
-  modport seq(input we, input elem, input word, input wdata, output rdata);
+  modport seq(input we, input elem, input word, input wdata, output rdata, output ready);
 endinterface

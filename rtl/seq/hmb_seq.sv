@@ -16,8 +16,9 @@ module hmb_seq
           hmb_diag_if.seq  diag
 );
 
-  // diagnosis stop not yet implemented
+  // diagnosis stop and table interlock not yet implemented
   assign diag.stopped = 1'b0;
+  assign uc.ready     = 1'b1;
 
 
   // ===========================================================================

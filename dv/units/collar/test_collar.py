@@ -834,7 +834,7 @@ def test_collar_unit():
         HERE / "hmb_collar_tb_sram.sv",
         HERE / "hmb_collar_tb.sv",
     ]
-    build_dir = ROOT / "build" / "units" / "collar"
+    build_dir = Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "units" / "collar"
     runner = get_runner("verilator")
     runner.build(
         sources=sources,

@@ -2,6 +2,7 @@
 # test_round_trip.py : lane to SRAM port and fail return through bus and collar
 # =============================================================================
 
+import os
 import random
 import re
 from pathlib import Path
@@ -129,7 +130,7 @@ def test_round_trip_unit():
         *file_list("rtl/tbus/tbus_sva.f"),
         HERE / "hmb_collar_bus_tb.sv",
     ]
-    build_dir = ROOT / "build" / "units" / "round_trip"
+    build_dir = Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "units" / "round_trip"
     runner = get_runner("verilator")
     runner.build(
         sources=sources,

@@ -154,7 +154,7 @@ def test_tbus_unit():
         *file_list("rtl/tbus/tbus_sva.f"),
         HERE / "hmb_tbus_tb.sv",
     ]
-    build_dir = ROOT / "build" / "units" / "tbus"
+    build_dir = Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "units" / "tbus"
     runner = get_runner("verilator")
     runner.build(
         sources=sources,

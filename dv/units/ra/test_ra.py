@@ -16,7 +16,7 @@ from cocotb_tools.runner import Verilator, VerilatorControlFile, outdated
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-BUILD = ROOT / "build" / "ra"
+BUILD = pathlib.Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "ra"
 sys.path.insert(0, str(ROOT / "dv" / "model"))
 sys.path.insert(0, str(HERE))
 
