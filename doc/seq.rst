@@ -12,6 +12,11 @@ command format, tags, tag history and fail lookup). A context issues one
 command per cycle on its lane and never waits for read data, so the issue
 order depends only on the program, the descriptor and the stop inputs.
 
+The walker tables (``hmb_seq_table``) are shared by all contexts. Besides the
+successor of every element they give the first record of the program and the
+walker position behind it, so a started slot issues its first operation in
+the cycle after SELECT.
+
 The element walker runs ahead of the issue stage. It steps through the
 element order and the loop counter, one element per cycle, and fills a
 two-entry queue of element records. When the current element issues its last
@@ -46,6 +51,10 @@ build's slot count.
    * - ``afail``
      - ``hmb_afail_if.src``
      - Attributed fails and dropped-fail pulses, per slot.
+   * - ``diag``
+     - ``hmb_diag_if.seq``
+     - Diagnosis stop and resume of slot 0, and ``stopped`` back to the
+       scheduler.
 
 3. Microcode Store
 ==================
@@ -57,6 +66,12 @@ same cycle. Reserved UC_CTRL bits are not stored and read as zero. All 32 bits
 of UC_OPS are stored because a pause element uses the whole word as its
 length. The store accepts writes at any time, so the register file must block
 them while a slot is busy.
+
+The walker tables are rebuilt from the store in four registered stages.
+``uc.ready`` is low for the four cycles after every cycle with ``uc.we`` set,
+and for four cycles after reset. The tables reflect every write once
+``uc.ready`` is high again. A slot must not be started while ``uc.ready`` is
+low, so the register file holds a CMD write until ``uc.ready`` is high.
 
 4. Issue Timing
 ===============
@@ -77,19 +92,22 @@ The table below gives the lane of a slot started by ``slot.start`` in cycle
      - IDLE
      - 0
    * - ``T + 1``
-     - IDLE
-     - 1
-   * - ``T + 2``
      - SELECT, collar ID in ``addr[7:0]``
      - 1
-   * - ``T + 3``
+   * - ``T + 2``
      - first OP, tag 0
      - 1
 
-The first OP is on the lane three cycles after the start pulse. Every later
+The first OP is on the lane two cycles after the start pulse. Every later
 cycle carries the next OP, or nothing during a pause, until END. The tag
 counter restarts at zero with every start and increments by one for every OP
 and for END.
+
+The first record and the first address are loaded in cycle ``T`` from the
+tables and from the descriptor on the slot interface. A program that begins
+with a looping pause of length zero followed directly by another one has no
+first record in the tables. Its first OP is then one cycle later for each
+further pause of that chain (4.4).
 
 4.2 End
 -------
@@ -97,39 +115,68 @@ and for END.
 END carries the tag after the last OP. ``slot.end_sent`` is high in the cycle
 END is on the lane, and ``slot.busy`` is high from ``T + 1`` up to and
 including that cycle. A program with ``N`` issue cycles (operations plus pause
-cycles) puts END on the lane in cycle ``T + 3 + N``.
+cycles) puts END on the lane in cycle ``T + 2 + N``, plus the cycles spent
+stopped for diagnosis (4.5).
 
 4.3 Stop
 --------
 
 ``slot.abort`` is a pulse to every slot and ``slot.halt[s]`` a level to one
-slot. Sampled in cycle ``A`` while a slot runs, either one replaces the item of
-cycle ``A`` by END, which is on the lane in cycle ``A + 1``, so the lane
-carries the items up to cycle ``A`` and one END. An abort in cycle ``T`` or
-``T + 1`` is held, and the slot sends SELECT followed by END. A halt is ignored until
-cycle ``T + 2``, so RA1 must drop a halt of the previous memory within two
-cycles of the start. Stop inputs of an idle slot are ignored.
+slot. Sampled in cycle ``A`` while a slot runs or is stopped for diagnosis,
+either one replaces the item of cycle ``A`` by END, which is on the lane in
+cycle ``A + 1``, so the lane carries the items up to cycle ``A`` and one END.
+An abort in cycle ``T`` is held, and the slot sends SELECT followed by END. A
+halt is ignored in cycle ``T``, so RA1 must drop a halt of the previous memory
+by cycle ``T + 1``. RA1 clears it with the start. Stop inputs of an idle slot
+are ignored.
 
 4.4 Pauses
 ----------
 
 A pause element of length ``L`` leaves the lane idle for exactly ``L``
 cycles. A pause of length zero issues nothing, and the walker steps over it
-without producing a record. Successor tables (``hmb_seq_table``), rebuilt from
-the store in three registered stages, give for every element its successor
-with transparent pauses (length zero, no ``loop_en``) skipped and its clamped
-loop target. When the successor or loop target is a looping pause of length
-zero, the table also gives that pause's own loop target and successor, and the
-walker takes the pause's loop decision in the same step. A looping pause of
-length zero whose loop target is itself always leaves with a cleared counter,
-so the table decides it without the counter. The tables settle three cycles
-after a store write, and a slot must not be started earlier.
+without producing a record. The successor tables give for every element its
+successor with transparent pauses (length zero, no ``loop_en``) skipped and
+its clamped loop target. When the successor or loop target is a looping pause
+of length zero, the table also gives that pause's own loop target and
+successor, and the walker takes the pause's loop decision in the same step. A
+looping pause of length zero whose loop target is itself always leaves with a
+cleared counter, so the table decides it without the counter.
 
 The walker spends one step without a record only when a looping pause of
-length zero is reached directly from another looping pause of length zero. The issue stage loses no cycle as long as the walker is one record
-ahead, which holds whenever an element before it takes two cycles or more, so
-only such a chain between one-cycle elements (a single-word memory with one
-operation per element) leaves an idle cycle.
+length zero is reached directly from another looping pause of length zero.
+The issue stage loses no cycle as long as the walker is one record ahead,
+which holds whenever an element before it takes two cycles or more. Such a
+chain between one-cycle elements (a single-word memory with one operation per
+element) therefore leaves one idle cycle per step, which section 6.5 of the
+interface specification does not allow. This case is known to fail
+(``test_zero_pause_chain``).
+
+4.5 Diagnosis stop
+------------------
+
+``diag.stop`` is a level from the fail log to slot 0. Sampled high in cycle
+``S`` while the slot runs, it withholds the item of cycle ``S`` and freezes
+the element, operation index, address, loop count, remaining pause length,
+tag and history in place. The walker only fills its queue. Every item issued
+before ``S`` completes normally, and fails keep being attributed. A stop that
+comes with an abort or halt, or after END, is ignored. A stop in the cycle
+that would issue END withholds END too.
+
+``diag.stopped`` rises in cycle ``S + 2 * distance + read_lat + 11`` of the
+memory's descriptor. That is the round trip bound of the interface
+specification (6.4) after the lane cycle ``S`` of the last item issued, two
+cycles of fail lookup and the log write, so every result of an issued
+operation is in the log. ``diag.stopped`` stays high until ``diag.resume``,
+an abort or a halt.
+
+The scheduler sends ``diag.resume`` only while ``diag.stopped`` is high.
+Sampled in cycle ``R``, it lets the withheld item of cycle ``S`` go out in
+cycle ``R + 1`` (lane ``R + 2``), and the slot continues as if the cycles
+``S`` to ``R`` had not happened. An abort or halt in a stopped slot sends END in the next lane
+cycle. Only slot 0 has the diagnosis inputs, and the other slots keep running
+while it is stopped.
+
 
 5. Address Generation
 =====================
@@ -200,9 +247,8 @@ Accepted words leave in arrival order, two cycles after they arrive.
 7. Context Registers
 ====================
 
-The issue state of a slot is held in the registers below, so that it can be
-saved and restored for diagnosis. The walker and queue are refilled from the
-element and loop count.
+The issue state of a slot is held in the registers below. A diagnosis stop
+leaves them unchanged until the resume (4.5).
 
 .. list-table:: Context registers
    :header-rows: 1
@@ -228,12 +274,15 @@ element and loop count.
    * - ``tag_q``, ``window_q``
      - ``hmb_agen``
      - Next tag and in-flight window.
+   * - ``state_q``, ``drain_q``
+     - ``hmb_seq_ctx``
+     - Idle, running or stopped, and the drain cycles left after a stop.
 
 8. Assertions
 =============
 
-The bound checkers ``hmb_seq_sva`` and ``hmb_agen_sva`` check the properties
-below.
+The bound checkers ``hmb_seq_sva`` (per context), ``hmb_seq_diag_sva`` (store
+and slot 0) and ``hmb_agen_sva`` check the properties below.
 
 .. list-table:: Checked properties
    :header-rows: 1
@@ -241,12 +290,27 @@ below.
    * - Property
      - Meaning
    * - Start
-     - A slot is started only when idle, and SELECT follows the start.
+     - A slot is started only when idle and while ``uc.ready`` is high, and
+       SELECT is issued in the start cycle.
+   * - Table readiness
+     - ``uc.ready`` is low for four cycles after a store write and high again
+       after four cycles without one.
    * - Stop
-     - An abort or halt of a running slot gives END in the next lane cycle.
+     - An abort or halt of a running or stopped slot gives END in the next
+       lane cycle.
    * - No gap
      - A running slot always has a current element, unless the walker has
        stepped over a chain of looping zero-length pauses (4.4).
+   * - Diagnosis hold
+     - A stop withholds the item of its cycle, and a stopped slot issues no
+       OP.
+   * - Drain
+     - ``stopped`` rises exactly ``2 * distance + read_lat + 11`` cycles after
+       the stop is sampled, counted by the checker from the descriptor, and
+       no attributed fail of slot 0 arrives while it is high.
+   * - Resume
+     - ``resume`` comes only while ``stopped`` is high, and the slot then
+       runs again.
    * - Address range
      - Every OP's coordinates are inside the memory, and the end flags match
        a direct compare.
@@ -259,11 +323,25 @@ below.
 9. Verification
 ===============
 
-The unit testbench (``dv/units/seq``) runs ``hmb_seq`` with a flat-port
-harness under Verilator and cocotb. A Python expansion of the microcode gives
-the expected lane word of every cycle from SELECT to END, and a loopback
-collar model returns fails for chosen reads and END at random delays of 4 to
-31 cycles, in order. The tests cover every algorithm of the march table, both
-orders and directions with every background, single-word memories, loops and
-pauses of every length including zero, eight slots at once with back-to-back
-memories, abort and halt, fail attribution and dropped fails.
+The unit testbench (``dv/units/seq``) runs ``hmb_seq`` together with the fail
+log ``hmb_flog`` in a flat-port harness under Verilator and cocotb. A Python
+expansion of the microcode gives the expected lane word of every cycle from
+SELECT to END, with the gaps of diagnosis stops, and a loopback collar model
+returns fails for chosen reads and END at random delays of 4 to 31 cycles, in
+order. For stop tests the delays stay within the round trip bound of the
+memory's distance and read latency.
+
+The tests cover every algorithm of the march table, both orders and directions
+with every background, single-word memories, loops and pauses of every length
+including zero, eight slots at once with back-to-back memories, abort and
+halt, fail attribution and dropped fails, a start in the first cycle with
+``uc.ready`` high after a rewrite of the whole store, and diagnosis stops. The
+stop tests hold slot 0 at an element boundary, at a direction reversal, inside
+a loop, inside a pause, before every issue cycle of a short program (END
+included), and leave it by resume, abort and halt. A stop after END is shown
+to be ignored. The fail log tests are described in the fail log notes.
+
+``test_zero_pause_chain`` runs looping zero-length pauses that reach each
+other directly between one-cycle elements, and fails because of the idle
+cycle described in 4.4. It runs as its own pytest item
+(``test_seq_zero_pause_chain``), apart from the passing tests.

@@ -116,17 +116,27 @@ module hmb_agen
   logic [MUX_W-1:0] col_next;
   logic             row_wrap;
   logic             col_wrap;
+  logic [ROW_W-1:0] load_rows_m1;
+  logic [MUX_W-1:0] load_mux_m1;
+  logic             load_rows_one;
+  logic             load_mux_one;
 
-  assign row_first  = down_q ? rows_m1_q : '0;
-  assign col_first  = down_q ? mux_m1_q : '0;
+  // the first element loads in the start cycle, before the geometry registers
+  assign load_rows_m1 = start ? start_rows_m1 : rows_m1_q;
+  assign load_mux_m1 = start ? start_mux_m1 : mux_m1_q;
+  assign load_rows_one = start ? (start_rows <= ROWS_W'(1)) : rows_one_q;
+  assign load_mux_one = start ? (start_mux_log2 == '0) : mux_one_q;
+
+  assign row_first = down_q ? rows_m1_q : '0;
+  assign col_first = down_q ? mux_m1_q : '0;
   assign row_penult = down_q ? ROW_W'(1) : rows_m2_q;
   assign col_penult = down_q ? MUX_W'(1) : mux_m2_q;
-  assign row_next   = down_q ? row_q - 1'b1 : row_q + 1'b1;
-  assign col_next   = down_q ? col_q - 1'b1 : col_q + 1'b1;
+  assign row_next = down_q ? row_q - 1'b1 : row_q + 1'b1;
+  assign col_next = down_q ? col_q - 1'b1 : col_q + 1'b1;
 
   // the fast coordinate wraps to its first value and the slow one steps
-  assign row_wrap   = !col_fast_q && row_last_q;
-  assign col_wrap   = col_fast_q && col_last_q;
+  assign row_wrap = !col_fast_q && row_last_q;
+  assign col_wrap = col_fast_q && col_last_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -137,10 +147,10 @@ module hmb_agen
       down_q     <= 1'b0;
       col_fast_q <= 1'b0;
     end else if (addr_load) begin
-      row_q      <= load_down ? rows_m1_q : '0;
-      col_q      <= load_down ? mux_m1_q : '0;
-      row_last_q <= rows_one_q;
-      col_last_q <= mux_one_q;
+      row_q      <= load_down ? load_rows_m1 : '0;
+      col_q      <= load_down ? load_mux_m1 : '0;
+      row_last_q <= load_rows_one;
+      col_last_q <= load_mux_one;
       down_q     <= load_down;
       col_fast_q <= load_col_fast;
     end else if (addr_step) begin
@@ -188,7 +198,7 @@ module hmb_agen
     unique case (item_kind)
       CMD_SELECT: begin
         cmd_d.kind = CMD_SELECT;
-        cmd_d.addr = ADDR_W'(mem_q);
+        cmd_d.addr = ADDR_W'(start_mem);
       end
       CMD_OP: begin
         cmd_d.kind    = CMD_OP;

@@ -1,0 +1,1 @@
+rtl/flog/hmb_flog_sva.sv

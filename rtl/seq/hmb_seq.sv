@@ -16,10 +16,12 @@ module hmb_seq
           hmb_diag_if.seq  diag
 );
 
-  // diagnosis stop and table interlock not yet implemented
-  assign diag.stopped = 1'b0;
-  assign uc.ready     = 1'b1;
+  // Diagnosis runs one memory at a time, always in slot 0.
+  localparam int unsigned DIAG_SLOT = 0;
 
+  // Cycles from a store write until the walker tables reflect it
+  localparam int unsigned SETTLE = 4;
+  localparam int unsigned SETTLE_W = 3;
 
   // ===========================================================================
   // Microcode store
@@ -62,17 +64,34 @@ module hmb_seq
   // ===========================================================================
   // Walker tables
   // ===========================================================================
-  hmb_seq_pkg::elem_ref_t                 first;
-  hmb_seq_pkg::step_t     [NUM_ELEMS-1:0] steps;
+  hmb_seq_pkg::launch_t                 launch;
+  hmb_seq_pkg::step_t   [NUM_ELEMS-1:0] steps;
 
   hmb_seq_table u_table (
       .clk       (clk),
       .rst_n     (rst_n),
+      .store_ops (store_ops),
       .store_ctrl(store_ctrl),
       .ops_zero  (ops_zero),
-      .first     (first),
+      .ops_one   (ops_one),
+      .launch    (launch),
       .steps     (steps)
   );
+
+  // The register file holds a command while the tables are settling.
+  logic [SETTLE_W-1:0] settle_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_q <= SETTLE_W'(SETTLE);
+    end else if (uc.we) begin
+      settle_q <= SETTLE_W'(SETTLE);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign uc.ready = (settle_q == '0);
 
   // ===========================================================================
   // Slot contexts and generators
@@ -91,33 +110,52 @@ module hmb_seq
     logic      [  OP_W-1:0] item_op;
     logic      [LOOP_W-1:0] item_loop;
     logic                   end_sent;
+    logic                   diag_stop;
+    logic                   diag_resume;
+    logic                   stopped;
+
+    if (s == DIAG_SLOT) begin : g_diag
+      assign diag_stop    = diag.stop;
+      assign diag_resume  = diag.resume;
+      assign diag.stopped = stopped;
+    end else begin : g_no_diag
+      assign diag_stop   = 1'b0;
+      assign diag_resume = 1'b0;
+      logic unused_stopped;
+      assign unused_stopped = stopped;
+    end
 
     hmb_seq_ctx u_ctx (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .store_ops    (store_ops),
-        .store_ctrl   (store_ctrl),
-        .ops_zero     (ops_zero),
-        .ops_one      (ops_one),
-        .first        (first),
-        .steps        (steps),
-        .start        (slot.start[s]),
-        .abort_req    (slot.abort),
-        .halt         (slot.halt[s]),
-        .end_sent     (end_sent),
-        .busy         (slot.busy[s]),
-        .addr_load    (addr_load),
-        .load_down    (load_down),
-        .load_col_fast(load_col_fast),
-        .addr_step    (addr_step),
-        .addr_last    (addr_last),
-        .item_kind    (item_kind),
-        .item_write   (item_write),
-        .item_data    (item_data),
-        .item_bg      (item_bg),
-        .item_elem    (item_elem),
-        .item_op      (item_op),
-        .item_loop    (item_loop)
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .store_ops     (store_ops),
+        .store_ctrl    (store_ctrl),
+        .ops_zero      (ops_zero),
+        .ops_one       (ops_one),
+        .launch        (launch),
+        .steps         (steps),
+        .start         (slot.start[s]),
+        .start_distance(slot.desc[s].distance),
+        .start_read_lat(slot.desc[s].read_lat),
+        .abort_req     (slot.abort),
+        .halt          (slot.halt[s]),
+        .end_sent      (end_sent),
+        .busy          (slot.busy[s]),
+        .diag_stop     (diag_stop),
+        .diag_resume   (diag_resume),
+        .stopped       (stopped),
+        .addr_load     (addr_load),
+        .load_down     (load_down),
+        .load_col_fast (load_col_fast),
+        .addr_step     (addr_step),
+        .addr_last     (addr_last),
+        .item_kind     (item_kind),
+        .item_write    (item_write),
+        .item_data     (item_data),
+        .item_bg       (item_bg),
+        .item_elem     (item_elem),
+        .item_op       (item_op),
+        .item_loop     (item_loop)
     );
 
     hmb_agen u_agen (
@@ -152,10 +190,10 @@ module hmb_seq
     assign slot.end_sent[s] = end_sent;
   end
 
-  // the run mode matters only to the fail log, which is not in this release
+  // the run mode and arm serve the fail log only
   logic unused_mode;
   always_comb begin
-    unused_mode = 1'b0;
+    unused_mode = diag.arm;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       unused_mode = unused_mode ^ (^slot.mode[s]);
     end

@@ -10,19 +10,26 @@ module hmb_seq_ctx
     input logic rst_n,
 
     // microcode store
-    input logic      [NUM_ELEMS-1:0][31:0] store_ops,
-    input uc_ctrl_t  [NUM_ELEMS-1:0]       store_ctrl,
-    input logic      [NUM_ELEMS-1:0]       ops_zero,
-    input logic      [NUM_ELEMS-1:0]       ops_one,
-    input elem_ref_t                       first,
-    input step_t     [NUM_ELEMS-1:0]       steps,
+    input logic     [NUM_ELEMS-1:0][31:0] store_ops,
+    input uc_ctrl_t [NUM_ELEMS-1:0]       store_ctrl,
+    input logic     [NUM_ELEMS-1:0]       ops_zero,
+    input logic     [NUM_ELEMS-1:0]       ops_one,
+    input launch_t                        launch,
+    input step_t    [NUM_ELEMS-1:0]       steps,
 
     // slot control
-    input  logic start,
-    input  logic abort_req,
-    input  logic halt,
-    input  logic end_sent,
-    output logic busy,
+    input  logic              start,
+    input  logic [DIST_W-1:0] start_distance,
+    input  logic [       1:0] start_read_lat,
+    input  logic              abort_req,
+    input  logic              halt,
+    input  logic              end_sent,
+    output logic              busy,
+
+    // diagnosis stop
+    input  logic diag_stop,
+    input  logic diag_resume,
+    output logic stopped,
 
     // address generator control
     output logic addr_load,
@@ -46,38 +53,36 @@ module hmb_seq_ctx
   // ===========================================================================
   typedef enum logic [1:0] {
     ST_IDLE = 2'd0,
-    ST_PREP = 2'd1,
-    ST_RUN  = 2'd2
+    ST_RUN  = 2'd1,
+    ST_HOLD = 2'd2
   } state_e;
 
-  typedef enum logic [1:0] {
-    REC_OPS   = 2'd0,
-    REC_PAUSE = 2'd1,
-    REC_END   = 2'd2
-  } rec_kind_e;
-
-  typedef struct packed {
-    rec_kind_e         kind;
-    logic [ELEM_W-1:0] elem;
-    logic [LOOP_W-1:0] loop;
-    logic              down;
-    logic              col_fast;
-    bg_e               bg;
-    logic              pause_one;
-    logic [31:0]       ops;
-  } rec_t;
-
   localparam int unsigned QUEUE_DEPTH = 2;
+  localparam int unsigned DRAIN_W = 5;
+
+  // Cycles from a stop to the log holding every result: the round trip
+  // bound of 2 * distance + read_lat + 8, two cycles of fail lookup and the
+  // log write.
+  localparam int unsigned DRAIN_EXTRA = 10;
 
   // ===========================================================================
   // Slot state
   // ===========================================================================
+  // A diagnosis stop freezes the whole issue state in place (HOLD), so a
+  // resume goes on with the first item not issued. Abort and halt still end
+  // a held slot with END.
   state_e state_q;
   logic   stop_pending_q;
-  logic   stop_now;
+  logic   start_now;
+  logic   end_now;
+  logic   hold_now;
+  logic   advance;
   logic   issue_end;
 
-  assign stop_now = (state_q == ST_RUN) && (abort_req || halt || stop_pending_q);
+  assign start_now = start && (state_q == ST_IDLE);
+  assign end_now   = (state_q != ST_IDLE) && (abort_req || halt || stop_pending_q);
+  assign hold_now  = (state_q == ST_RUN) && diag_stop && !end_now;
+  assign advance   = (state_q == ST_RUN) && !diag_stop && !end_now;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -88,17 +93,23 @@ module hmb_seq_ctx
         ST_IDLE: begin
           stop_pending_q <= start && abort_req;
           if (start) begin
-            state_q <= ST_PREP;
+            state_q <= ST_RUN;
           end
-        end
-        ST_PREP: begin
-          state_q        <= ST_RUN;
-          stop_pending_q <= stop_pending_q || abort_req;
         end
         ST_RUN: begin
           if (issue_end) begin
             state_q        <= ST_IDLE;
             stop_pending_q <= 1'b0;
+          end else if (hold_now) begin
+            state_q <= ST_HOLD;
+          end
+        end
+        ST_HOLD: begin
+          if (issue_end) begin
+            state_q        <= ST_IDLE;
+            stop_pending_q <= 1'b0;
+          end else if (diag_resume) begin
+            state_q <= ST_RUN;
           end
         end
         default: state_q <= ST_IDLE;
@@ -107,6 +118,31 @@ module hmb_seq_ctx
   end
 
   assign busy = (state_q != ST_IDLE) || end_sent;
+
+  // ===========================================================================
+  // Drain after a stop
+  // ===========================================================================
+  logic [DRAIN_W-1:0] drain_init_q;
+  logic [DRAIN_W-1:0] drain_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_init_q <= '0;
+      drain_q      <= '0;
+    end else begin
+      if (start_now) begin
+        drain_init_q <= DRAIN_W'({start_distance, 1'b0}) + DRAIN_W'(start_read_lat)
+            + DRAIN_W'(DRAIN_EXTRA);
+      end
+      if (hold_now) begin
+        drain_q <= drain_init_q;
+      end else if (drain_q != '0) begin
+        drain_q <= drain_q - 1'b1;
+      end
+    end
+  end
+
+  assign stopped = (state_q == ST_HOLD) && (drain_q == '0);
 
   // ===========================================================================
   // Element walker
@@ -222,11 +258,17 @@ module hmb_seq_ctx
       walk_elem_q <= '0;
       walk_copy_q <= '0;
       walk_loop_q <= '0;
-    end else if (start && (state_q == ST_IDLE)) begin
-      walk_q      <= first.done ? WALK_END : WALK_RUN;
-      walk_elem_q <= first.elem;
-      walk_copy_q <= first.elem;
-      walk_loop_q <= '0;
+    end else if (start_now) begin
+      if (launch.first.kind == REC_END) begin
+        walk_q <= WALK_IDLE;
+      end else if (launch.next.done) begin
+        walk_q <= WALK_END;
+      end else begin
+        walk_q <= WALK_RUN;
+      end
+      walk_elem_q <= launch.next.elem;
+      walk_copy_q <= launch.next.elem;
+      walk_loop_q <= launch.next_loop;
     end else if (issue_end) begin
       walk_q <= WALK_IDLE;
     end else if (walk_fire) begin
@@ -246,7 +288,7 @@ module hmb_seq_ctx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_valid_q <= '0;
-    end else if ((start && (state_q == ST_IDLE)) || issue_end) begin
+    end else if (start_now || issue_end) begin
       queue_valid_q <= '0;
     end else begin
       logic [QUEUE_DEPTH-1:0] valid_next;
@@ -320,10 +362,11 @@ module hmb_seq_ctx
     end
   end
 
-  assign want_load = (state_q == ST_PREP)
-      || ((state_q == ST_RUN) && !stop_now && (elem_done || !cur_valid_q));
-  assign issue_end = (state_q == ST_RUN) && (stop_now || (cur_valid_q && (cur_q.kind == REC_END)));
+  assign want_load = advance && (elem_done || !cur_valid_q);
+  assign issue_end = end_now || (advance && cur_valid_q && (cur_q.kind == REC_END));
 
+  // The first record comes from the tables, so the first operation issues
+  // in the cycle after the start.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cur_valid_q  <= 1'b0;
@@ -331,7 +374,13 @@ module hmb_seq_ctx
       op_q         <= '0;
       pause_left_q <= '0;
       pause_last_q <= 1'b0;
-    end else if (issue_end || (start && (state_q == ST_IDLE))) begin
+    end else if (start_now) begin
+      cur_valid_q  <= !launch.skip;
+      cur_q        <= launch.first;
+      op_q         <= '0;
+      pause_left_q <= launch.first.ops;
+      pause_last_q <= launch.first.pause_one;
+    end else if (issue_end) begin
       cur_valid_q <= 1'b0;
     end else if (want_load) begin
       cur_valid_q  <= head_valid;
@@ -339,7 +388,7 @@ module hmb_seq_ctx
       op_q         <= '0;
       pause_left_q <= head.ops;
       pause_last_q <= head.pause_one;
-    end else if ((state_q == ST_RUN) && cur_valid_q) begin
+    end else if (advance && cur_valid_q) begin
       if (cur_q.kind == REC_OPS) begin
         op_q <= op_last ? '0 : op_q + 1'b1;
       end else if (cur_q.kind == REC_PAUSE) begin
@@ -352,19 +401,18 @@ module hmb_seq_ctx
   // ===========================================================================
   // Generator control and issued item
   // ===========================================================================
-  assign addr_load = take;
-  assign load_down = head.down;
-  assign load_col_fast = head.col_fast;
-  assign addr_step     = (state_q == ST_RUN) && !stop_now && cur_valid_q
-      && (cur_q.kind == REC_OPS) && op_last && !addr_last;
+  assign addr_load     = start_now || take;
+  assign load_down     = start_now ? launch.first.down : head.down;
+  assign load_col_fast = start_now ? launch.first.col_fast : head.col_fast;
+  assign addr_step     = advance && cur_valid_q && (cur_q.kind == REC_OPS) && op_last && !addr_last;
 
   always_comb begin
     item_kind = CMD_IDLE;
-    if (state_q == ST_PREP) begin
+    if (start_now) begin
       item_kind = CMD_SELECT;
     end else if (issue_end) begin
       item_kind = CMD_END;
-    end else if ((state_q == ST_RUN) && cur_valid_q && (cur_q.kind == REC_OPS)) begin
+    end else if (advance && cur_valid_q && (cur_q.kind == REC_OPS)) begin
       item_kind = CMD_OP;
     end
   end

@@ -10,16 +10,18 @@ module hmb_seq_table
     input logic rst_n,
 
     // microcode store
-    input uc_ctrl_t [NUM_ELEMS-1:0] store_ctrl,
-    input logic     [NUM_ELEMS-1:0] ops_zero,
+    input logic     [NUM_ELEMS-1:0][31:0] store_ops,
+    input uc_ctrl_t [NUM_ELEMS-1:0]       store_ctrl,
+    input logic     [NUM_ELEMS-1:0]       ops_zero,
+    input logic     [NUM_ELEMS-1:0]       ops_one,
 
     // walker tables
-    output elem_ref_t                 first,
-    output step_t     [NUM_ELEMS-1:0] steps
+    output launch_t                 launch,
+    output step_t   [NUM_ELEMS-1:0] steps
 );
 
-  // The tables are rebuilt from the store in three registered stages, so
-  // they settle three cycles after a store write, long before any start.
+  // The tables are rebuilt from the store in four registered stages. The
+  // sequencer holds uc.ready low until they reflect a store write.
 
   // ===========================================================================
   // Element classes
@@ -110,10 +112,12 @@ module hmb_seq_table
     return branch;
   endfunction
 
+  elem_ref_t first_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      steps <= '0;
-      first <= '0;
+      steps   <= '0;
+      first_q <= '0;
     end else begin
       for (int e = 0; e < NUM_ELEMS; e++) begin
         logic [LOOP_W-1:0] loop_count;
@@ -131,9 +135,69 @@ module hmb_seq_table
       // the first element never loops to an earlier one, so a looping
       // zero-length first element only clears the counter
       if (!scan_q[0].done && zero_loop[scan_q[0].elem]) begin
-        first <= next_q[scan_q[0].elem];
+        first_q <= next_q[scan_q[0].elem];
       end else begin
-        first <= scan_q[0];
+        first_q <= scan_q[0];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Stage 4: first record and the walker step behind it
+  // ===========================================================================
+  // This is the walker step of the first element with the counter at zero.
+  uc_ctrl_t first_ctrl;
+  step_t    first_step;
+  logic     first_loops;
+  branch_t  first_branch;
+  logic     first_take;
+  rec_t     first_rec;
+
+  assign first_ctrl   = store_ctrl[first_q.elem];
+  assign first_step   = steps[first_q.elem];
+  assign first_loops  = first_ctrl.loop_en && (first_ctrl.loop_count != '0);
+  assign first_branch = first_loops ? first_step.loop : first_step.next;
+  assign first_take   = first_branch.fixed ? first_branch.fixed_take : (first_branch.limit != '0);
+
+  // loop_to and last are already folded into the first step
+  logic unused_first;
+  assign unused_first = ^{first_ctrl.reserved2, first_ctrl.reserved1, first_ctrl.loop_to, first_ctrl.last};
+
+  always_comb begin
+    first_rec           = '0;
+    first_rec.elem      = first_q.elem;
+    first_rec.down      = first_ctrl.down;
+    first_rec.col_fast  = first_ctrl.col_fast;
+    first_rec.bg        = first_ctrl.bg;
+    first_rec.pause_one = ops_one[first_q.elem];
+    first_rec.ops       = store_ops[first_q.elem];
+    if (first_q.done) begin
+      first_rec.kind = REC_END;
+    end else if (first_ctrl.pause) begin
+      first_rec.kind = REC_PAUSE;
+    end else begin
+      first_rec.kind = REC_OPS;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      launch <= '0;
+    end else begin
+      launch.skip  <= !first_q.done && zero_loop[first_q.elem];
+      launch.first <= first_rec;
+      if (!first_q.done && zero_loop[first_q.elem]) begin
+        launch.next      <= first_q;
+        launch.next_loop <= '0;
+      end else if (!first_branch.zero_loop) begin
+        launch.next      <= first_branch.dest;
+        launch.next_loop <= LOOP_W'(first_loops);
+      end else if (first_take) begin
+        launch.next      <= first_branch.again;
+        launch.next_loop <= LOOP_W'(first_loops) + 1'b1;
+      end else begin
+        launch.next      <= first_branch.after;
+        launch.next_loop <= '0;
       end
     end
   end

@@ -16,6 +16,7 @@ module hmb_seq_tb
     input  logic              uc_word,
     input  logic [      31:0] uc_wdata,
     output logic [      31:0] uc_rdata,
+    output logic              uc_ready,
 
     // slot control
     input  logic [NUM_SLOTS-1:0]                start,
@@ -25,10 +26,30 @@ module hmb_seq_tb
     input  logic [NUM_SLOTS-1:0][    ROW_W-1:0] row_mask,
     input  logic [NUM_SLOTS-1:0][    MUX_W-1:0] col_mask,
     input  logic [NUM_SLOTS-1:0]                row_twist,
+    input  logic [NUM_SLOTS-1:0][   DIST_W-1:0] distance,
+    input  logic [NUM_SLOTS-1:0][          1:0] read_lat,
     input  logic                                slot_abort,
     input  logic [NUM_SLOTS-1:0]                halt,
     output logic [NUM_SLOTS-1:0]                busy,
     output logic [NUM_SLOTS-1:0]                end_sent,
+
+    // diagnosis stop of slot 0, from the bench or from the fail log
+    input  logic diag_stop,
+    input  logic diag_resume,
+    output logic diag_stopped,
+    input  logic flog_en,
+    input  logic diag_mode,
+
+    // fail log
+    input  logic                           flog_arm,
+    input  logic [         FLOG_CNT_W-1:0] flog_stop_n,
+    output logic                           flog_stop,
+    input  logic                           flog_rd_req,
+    input  logic [            FLOG_AW-1:0] flog_rd_entry,
+    output logic                           flog_rd_valid,
+    output logic [$bits(flog_entry_t)-1:0] flog_rd_data,
+    output logic [              FLOG_AW:0] flog_count,
+    output logic [                   15:0] flog_dropped,
 
     // lanes
     output logic [NUM_SLOTS-1:0][  $bits(cmd_t)-1:0] cmd,
@@ -41,6 +62,8 @@ module hmb_seq_tb
   hmb_slot_if #(.NUM_SLOTS(NUM_SLOTS)) slot ();
   hmb_tbus_if #(.NUM_SLOTS(NUM_SLOTS)) lanes ();
   hmb_afail_if #(.NUM_SLOTS(NUM_SLOTS)) afail_bus ();
+  hmb_diag_if diag ();
+  hmb_diag_if diag_log ();
 
   // ===========================================================================
   // Flat ports to interfaces
@@ -50,6 +73,23 @@ module hmb_seq_tb
   assign uc.word            = uc_word;
   assign uc.wdata           = uc_wdata;
   assign uc_rdata           = uc.rdata;
+  assign uc_ready           = uc.ready;
+
+  assign diag.arm           = flog_arm;
+  assign diag.resume        = diag_resume;
+  assign diag.stop          = flog_en ? diag_log.stop : diag_stop;
+  assign diag_stopped       = diag.stopped;
+
+  assign diag_log.arm       = flog_arm;
+  assign diag_log.resume    = diag_resume;
+  assign diag_log.stop_n    = flog_stop_n;
+  assign diag_log.rd_req    = flog_rd_req;
+  assign diag_log.rd_entry  = flog_rd_entry;
+  assign flog_stop          = diag_log.stop;
+  assign flog_rd_valid      = diag_log.rd_valid;
+  assign flog_rd_data       = diag_log.rd_data;
+  assign flog_count         = diag_log.count;
+  assign flog_dropped       = diag_log.dropped;
 
   assign slot.abort         = slot_abort;
   assign slot.abort_stop_en = 1'b0;
@@ -64,12 +104,14 @@ module hmb_seq_tb
       desc.row_mask  = row_mask[s];
       desc.col_mask  = col_mask[s];
       desc.row_twist = row_twist[s];
+      desc.distance  = distance[s];
+      desc.read_lat  = read_lat[s];
     end
 
     assign slot.start[s]      = start[s];
     assign slot.mem[s]        = mem[s];
     assign slot.desc[s]       = desc;
-    assign slot.mode[s]       = MODE_TEST;
+    assign slot.mode[s]       = (s == 0 && diag_mode) ? MODE_DIAG : MODE_TEST;
     assign slot.rows_avail[s] = '0;
     assign slot.cols_avail[s] = '0;
     assign slot.halt[s]       = halt[s];
@@ -94,7 +136,16 @@ module hmb_seq_tb
       .uc   (uc.seq),
       .slot (slot.seq),
       .lanes(lanes.ctrl),
-      .afail(afail_bus.src)
+      .afail(afail_bus.src),
+      .diag (diag.seq)
+  );
+
+  hmb_flog u_flog (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .slot (slot.flog),
+      .afail(afail_bus.dst),
+      .diag (diag_log.flog)
   );
 
 endmodule

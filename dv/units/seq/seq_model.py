@@ -208,3 +208,55 @@ def decode_afail(value):
         "loop": where & 0xFF,
         "bits": value & ((1 << DATA_W) - 1),
     }
+
+
+# =============================================================================
+# Fail log
+# =============================================================================
+FLOG_DEPTH = 128
+FLOG_STOP_MAX = 96
+FLOG_ENTRY_W = 185
+DROP_MAX = 0xFFFF
+
+
+def decode_flog_entry(value):
+    where = (value >> 144) & ((1 << 33) - 1)
+    return {
+        "collar": (value >> 177) & 0xFF,
+        "row": (where >> 19) & 0x3FFF,
+        "col": (where >> 15) & 0xF,
+        "elem": (where >> 11) & 0xF,
+        "op": (where >> 8) & 0x7,
+        "loop": where & 0xFF,
+        "bits": value & ((1 << DATA_W) - 1),
+    }
+
+
+class FlogModel:
+    """Fail log of the diagnosis slot: entries in arrival order, the memory's
+    fail count and the stop at STOP_N (above 96 taken as 96, 0 never)."""
+
+    def __init__(self, stop_n):
+        self.stop_n = stop_n
+        self.limit = min(stop_n, FLOG_STOP_MAX)
+        self.entries = []
+        self.dropped = 0
+        self.fails = 0
+
+    def clear(self):
+        self.entries = []
+        self.dropped = 0
+        self.fails = 0
+
+    def start(self):
+        self.fails = 0
+
+    def fail(self, collar, op, bits):
+        """Log one attributed fail; return True when it reaches STOP_N."""
+        if len(self.entries) < FLOG_DEPTH:
+            self.entries.append({"collar": collar, "row": op.lrow, "col": op.lcol,
+                                 "elem": op.elem, "op": op.op, "loop": op.loop, "bits": bits})
+        else:
+            self.dropped = min(self.dropped + 1, DROP_MAX)
+        self.fails += 1
+        return self.limit != 0 and self.fails == self.limit

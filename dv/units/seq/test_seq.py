@@ -14,28 +14,61 @@ from seq_model import (
     AFAIL_W, CMD_END, CMD_IDLE, CMD_OP, CMD_SELECT, CMD_W, DATA_W, FAIL_W,
     MARCH_COMPLEXITY, MARCH_TABLE, NUM_ELEMS, TAG_MOD, BG_CHECKER, BG_COL_STRIPE,
     BG_ROW_STRIPE, BG_SOLID, Element, Geometry, decode_afail, decode_cmd,
-    encode_fail, expand, padded, parse_march,
+    encode_fail, expand, padded, parse_march, FLOG_DEPTH, FLOG_ENTRY_W, FlogModel,
+    decode_flog_entry,
 )
 
 NUM_SLOTS = 8
-START_TO_SELECT = 2
-START_TO_OP = 3
+START_TO_SELECT = 1
+START_TO_OP = 2
 FAIL_TO_AFAIL = 2
 MAX_ROUND_TRIP = 31
+TABLE_SETTLE = 4
+DIAG_SLOT = 0
+
+
+def round_trip(distance, read_lat):
+    """Longest lane to fail lane round trip allowed for a memory."""
+    return 2 * distance + read_lat + 8
+
+
+def drain(distance, read_lat):
+    """Cycles from a stop to the last result in the log: round trip, fail
+    lookup and the log write."""
+    return round_trip(distance, read_lat) + FAIL_TO_AFAIL + 1
 
 
 # =============================================================================
 # Bench
 # =============================================================================
+class Hold:
+    """A diagnosis stop of slot 0 before issue index `index`, left by `action`
+    (resume, abort or halt) `wait` cycles after STOPPED, or after the stop
+    itself when `early`, or ignored when the stop comes after END."""
+
+    def __init__(self, index, action="resume", wait=3, early=False):
+        self.index = index
+        self.action = action
+        self.wait = wait
+        self.early = early
+        self.stop = None
+        self.stopped = None
+        self.leave = None
+
+
 class Job:
     """One memory run on one slot."""
 
-    def __init__(self, geom, mem, earliest=0, fail_rate=0.0, delay=(8, 8), seed=0):
+    def __init__(self, geom, mem, earliest=0, fail_rate=0.0, delay=(8, 8), seed=0,
+                 distance=0, read_lat=1, holds=()):
         self.geom = geom
         self.mem = mem
         self.earliest = earliest
         self.fail_rate = fail_rate
         self.delay = delay
+        self.distance = distance
+        self.read_lat = read_lat
+        self.holds = sorted(holds, key=lambda hold: hold.index)
         self.rng = random.Random(seed)
         self.end_valid = bool(seed & 1)
         self.start = None
@@ -74,6 +107,16 @@ class Bench:
         dut.row_mask.value = 0
         dut.col_mask.value = 0
         dut.row_twist.value = 0
+        dut.distance.value = 0
+        dut.read_lat.value = 0
+        dut.diag_stop.value = 0
+        dut.diag_resume.value = 0
+        dut.flog_en.value = 0
+        dut.diag_mode.value = 0
+        dut.flog_arm.value = 0
+        dut.flog_stop_n.value = 0
+        dut.flog_rd_req.value = 0
+        dut.flog_rd_entry.value = 0
         dut.slot_abort.value = 0
         dut.halt.value = 0
         dut.fail.value = 0
@@ -82,19 +125,31 @@ class Bench:
         dut.rst_n.value = 1
         await FallingEdge(dut.clk)
 
-    async def load(self, program):
-        """Write the store through the microcode port and read it back."""
+    async def load(self, program, readback=True, reverse=False):
+        """Write the store through the microcode port, check that uc_ready
+        stays low while the tables settle, and read the store back."""
         dut = self.dut
         self.program = padded(program)
         image = [el.words() for el in self.program]
-        for elem, (ops, ctrl) in enumerate(image):
+        order = list(enumerate(image))
+        if reverse:
+            order.reverse()
+        for elem, (ops, ctrl) in order:
             for word, value in ((0, ops), (1, ctrl)):
                 dut.uc_we.value = 1
                 dut.uc_elem.value = elem
                 dut.uc_word.value = word
                 dut.uc_wdata.value = value
                 await FallingEdge(dut.clk)
+                assert dut.uc_ready.value == 0, "uc_ready high right after a store write"
         dut.uc_we.value = 0
+        if not readback:
+            return
+        for _ in range(TABLE_SETTLE - 1):
+            await FallingEdge(dut.clk)
+            assert dut.uc_ready.value == 0, "uc_ready high before the tables settle"
+        await FallingEdge(dut.clk)
+        assert dut.uc_ready.value == 1, "uc_ready low after the tables settle"
         for elem, (ops, ctrl) in enumerate(image):
             for word, value in ((0, ops), (1, ctrl)):
                 dut.uc_elem.value = elem
@@ -106,13 +161,25 @@ class Bench:
     def _field(self, value, slot, width):
         return (value >> (slot * width)) & ((1 << width) - 1)
 
-    async def run(self, jobs, aborts=(), halts=None, bogus=(), max_cycles=40000):
-        """Run per-slot job lists; return the logs for checking."""
+    async def run(self, jobs, aborts=(), halts=None, bogus=(), flog=None, max_cycles=40000):
+        """Run per-slot job lists; return the logs for checking. With a fail
+        log model, the log stops slot 0 and is read out while stopped."""
         dut = self.dut
         halts = halts or {}
+        dut.flog_en.value = int(flog is not None)
+        dut.diag_mode.value = int(flog is not None)
+        if flog is not None:
+            dut.flog_stop_n.value = flog.stop_n
+            dut.flog_arm.value = 1
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            dut.flog_arm.value = 0
+            flog.clear()
+        reads = []
         queue = {s: list(jobs.get(s, [])) for s in range(NUM_SLOTS)}
         active = {s: None for s in range(NUM_SLOTS)}
         last_end = {s: -10 for s in range(NUM_SLOTS)}
+        end_back = {s: -10 for s in range(NUM_SLOTS)}
         selected = {s: None for s in range(NUM_SLOTS)}
         returns = {s: {} for s in range(NUM_SLOTS)}
         last_return = {s: -1 for s in range(NUM_SLOTS)}
@@ -125,11 +192,25 @@ class Bench:
             "tag_err": {s: set() for s in range(NUM_SLOTS)},
             "returned": {s: {} for s in range(NUM_SLOTS)},
             "bogus": {s: set() for s in range(NUM_SLOTS)},
+            "stopped": set(),
+            "flog_stop": set(),
+            "flog_reads": [],
         }
+        diag_job = None
+        hold_halt = False
         idle_cycles = 0
         start_cycle = self.cycle
         while True:
             n = self.cycle
+            if int(dut.diag_stopped.value):
+                log["stopped"].add(n)
+            if int(dut.flog_stop.value):
+                log["flog_stop"].add(n)
+            if reads and reads[0][0] == n - 1:
+                _, _, want = reads.pop(0)
+                assert int(dut.flog_rd_valid.value) == 1, f"no fail log answer at {n}"
+                got = dut.flog_rd_data.value.to_unsigned()
+                log["flog_reads"].append((n, want, decode_flog_entry(got) if got else None))
             cmd = dut.cmd.value.to_unsigned()
             busy = dut.busy.value.to_unsigned()
             end_sent = dut.end_sent.value.to_unsigned()
@@ -159,6 +240,8 @@ class Bench:
                     if bits or lane["kind"] == CMD_END:
                         at = max(n + job.return_delay(), last_return[s] + 1)
                         assert at - n <= MAX_ROUND_TRIP
+                        if job.holds:
+                            assert at - n <= round_trip(job.distance, job.read_lat)
                         last_return[s] = at
                         last = lane["kind"] == CMD_END
                         valid = not last or job.end_valid
@@ -171,21 +254,84 @@ class Bench:
 
             # drive the inputs of this cycle
             start = 0
+            ready = int(dut.uc_ready.value)
             for s in range(NUM_SLOTS):
-                # a slot is released only after its END has come back
+                # a slot is released only after its END has passed the fail
+                # lookup, and nothing starts while the tables settle
                 if active[s] is None and queue[s] and n >= queue[s][0].earliest \
-                        and n > last_end[s] and not returns[s]:
+                        and n > last_end[s] and not returns[s] and ready \
+                        and n > end_back[s] + FAIL_TO_AFAIL:
                     job = queue[s].pop(0)
                     job.start = n
+                    job.gap = 0
+                    job.plan = [i for i in expand(self.program, job.geom) if i is not None]
+                    job.items = len(expand(self.program, job.geom))
+                    if s == DIAG_SLOT and flog is not None:
+                        flog.start()
                     active[s] = job
                     start |= 1 << s
                     self._set_slot(s, job)
+                    if s == DIAG_SLOT:
+                        diag_job = job
+                        hold_halt = False
             dut.start.value = start
-            dut.slot_abort.value = int(n in aborts)
+
+            # diagnosis stop and resume of slot 0, played as the fail log
+            # and the scheduler would
+            stop, resume, abort = 0, 0, n in aborts
+            job = diag_job
+            pending = [h for h in job.holds if h.leave is None] if job else []
+            if pending:
+                hold = pending[0]
+                if hold.stop is None and n >= job.start + START_TO_SELECT + hold.index + job.gap:
+                    hold.stop = n
+                if hold.stop is not None:
+                    stop = 1
+                    if n in log["stopped"] and hold.stopped is None:
+                        hold.stopped = n
+                    if flog is not None and hold.stopped == n:
+                        # read every entry and the one above the count
+                        assert dut.flog_count.value == len(flog.entries), \
+                            f"fail log count {int(dut.flog_count.value)} at {n}"
+                        assert dut.flog_dropped.value == flog.dropped
+                        entries = list(flog.entries) + [None]
+                        for entry, want in enumerate(entries[:FLOG_DEPTH]):
+                            reads.append((n + entry, entry, want))
+                        hold.wait = len(reads) + 1
+                    leave_at = hold.stop if hold.early else hold.stopped
+                    if leave_at is not None and n == leave_at + hold.wait:
+                        hold.leave = n
+                        if hold.action == "resume":
+                            resume = 1
+                            job.gap += n + 1 - hold.stop
+                            if flog is not None:
+                                flog.clear()
+                        elif hold.action == "abort":
+                            abort = True
+                        else:
+                            hold_halt = True
+            if job is not None and job.end is not None and not returns[DIAG_SLOT]:
+                # END has come back, which clears the stop in the log
+                for hold in pending:
+                    hold.leave = hold.leave if hold.leave is not None else n
+                diag_job = None
+            elif job is not None and any(h.leave is not None and h.action != "resume"
+                                         for h in job.holds):
+                stop = 1
+            dut.diag_stop.value = stop
+            dut.diag_resume.value = resume
+            if reads and reads[0][0] == n:
+                dut.flog_rd_req.value = 1
+                dut.flog_rd_entry.value = reads[0][1]
+            else:
+                dut.flog_rd_req.value = 0
+            dut.slot_abort.value = int(abort)
             halt = 0
             for s, at in halts.items():
                 if n >= at and active[s] is not None:
                     halt |= 1 << s
+            if hold_halt and active[DIAG_SLOT] is not None:
+                halt |= 1 << DIAG_SLOT
             dut.halt.value = halt
 
             fail = 0
@@ -194,6 +340,17 @@ class Bench:
                     valid, last, collar, tag, bits, index, job = returns[s].pop(n)
                     fail |= encode_fail(valid, last, collar, tag, bits) << (s * FAIL_W)
                     log["returned"][s][n] = (valid, last, bits, index, job)
+                    if last:
+                        end_back[s] = n
+                    if s == DIAG_SLOT and flog is not None and valid and not last \
+                            and flog.fail(job.mem, job.plan[index], bits):
+                        # the log stops the slot two cycles after the lookup
+                        stop_at = n + FAIL_TO_AFAIL + 1
+                        hold = Hold(stop_at - job.start - START_TO_SELECT - job.gap)
+                        if hold.index > job.items:
+                            hold.action = "ignore"
+                        hold.stop = stop_at
+                        job.holds.append(hold)
             while pending_bogus and pending_bogus[0][1] <= n:
                 s, at, kind = pending_bogus[0]
                 if n in log["returned"][s]:
@@ -212,6 +369,37 @@ class Bench:
                 break
             assert self.cycle - start_cycle < max_cycles, "run did not finish"
         return log
+
+    async def read_log(self, flog):
+        """Read every entry of the fail log and compare it with the model."""
+        dut = self.dut
+        assert dut.flog_count.value == len(flog.entries), \
+            f"fail log count {int(dut.flog_count.value)}, expected {len(flog.entries)}"
+        assert dut.flog_dropped.value == flog.dropped, \
+            f"fail log dropped {int(dut.flog_dropped.value)}, expected {flog.dropped}"
+        # one read answers in the next cycle only
+        dut.flog_rd_req.value = 1
+        dut.flog_rd_entry.value = 0
+        await FallingEdge(dut.clk)
+        dut.flog_rd_req.value = 0
+        assert int(dut.flog_rd_valid.value) == 1, "no fail log answer"
+        await FallingEdge(dut.clk)
+        self.cycle += 2
+        assert int(dut.flog_rd_valid.value) == 0, "fail log answer held"
+        # back-to-back reads, one answer per cycle
+        got = []
+        for entry in range(FLOG_DEPTH):
+            dut.flog_rd_req.value = 1
+            dut.flog_rd_entry.value = entry
+            await FallingEdge(dut.clk)
+            self.cycle += 1
+            assert int(dut.flog_rd_valid.value) == 1, f"no answer for entry {entry}"
+            value = dut.flog_rd_data.value.to_unsigned()
+            got.append(decode_flog_entry(value) if value else None)
+        dut.flog_rd_req.value = 0
+        want = list(flog.entries) + [None] * (FLOG_DEPTH - len(flog.entries))
+        for entry, (g, w) in enumerate(zip(got, want)):
+            assert g == w, f"fail log entry {entry}: {g} != {w}"
 
     def _bogus(self, s, kind, job, collar, log):
         issued = len(job.issued) if job is not None else 0
@@ -233,7 +421,8 @@ class Bench:
         fields = (
             ("mem", job.mem, 8), ("rows", job.geom.rows, 15), ("mux_log2", job.geom.mux_log2, 3),
             ("row_mask", job.geom.row_mask, 14), ("col_mask", job.geom.col_mask, 4),
-            ("row_twist", job.geom.row_twist, 1),
+            ("row_twist", job.geom.row_twist, 1), ("distance", job.distance, 3),
+            ("read_lat", job.read_lat, 2),
         )
         for name, value, width in fields:
             mask = ((1 << width) - 1) << (s * width)
@@ -246,25 +435,57 @@ class Bench:
 # Checks
 # =============================================================================
 def expected_lane(job, program, stop):
-    """Expected lane words from SELECT to END, by cycle."""
+    """Expected lane words from SELECT to END, by cycle. A held item goes out
+    in the cycle after the resume, and an abort or halt of a held slot
+    replaces the item of that cycle by END."""
     issue = expand(program, job.geom)
-    first_op = job.start + START_TO_OP
-    end = first_op + len(issue)
+    items = {}
+    holds = {h.index: h for h in job.holds if h.stop is not None and h.action != "ignore"}
+    cycle = job.start
+    end = None
+    for index in range(len(issue) + 1):
+        cycle += 1
+        hold = holds.get(index)
+        if hold is not None:
+            assert hold.stop == cycle, f"stop at {hold.stop}, item {index} due at {cycle}"
+            if hold.action != "resume":
+                end = hold.leave + 1
+                break
+            cycle = hold.leave + 1
+        if index == len(issue):
+            end = cycle + 1
+        else:
+            items[cycle + 1] = issue[index]
     if stop is not None:
         end = min(end, max(stop, job.start + START_TO_SELECT) + 1)
-    lanes = {job.start + 1: None, job.start + START_TO_SELECT: ("select", job.mem)}
+    lanes = {c: None for c in range(job.start + 1, end)}
+    lanes[job.start + START_TO_SELECT] = ("select", job.mem)
     tag = 0
-    for i, item in enumerate(issue):
-        cycle = first_op + i
+    for cycle, item in sorted(items.items()):
         if cycle >= end:
             break
-        if item is None:
-            lanes[cycle] = None
-        else:
+        if item is not None:
             lanes[cycle] = ("op", item, tag)
             tag = (tag + 1) % TAG_MOD
     lanes[end] = ("end", tag)
     return lanes, [i for i in issue if i is not None]
+
+
+def expected_stopped(job):
+    """Cycles with STOPPED high: from the drain after each stop to the cycle
+    that resumes, aborts or halts."""
+    cycles = set()
+    for hold in job.holds:
+        if hold.action == "ignore":
+            assert hold.stopped is None, f"stop after END taken at {hold.stop}"
+            continue
+        first = hold.stop + drain(job.distance, job.read_lat)
+        if hold.leave < first:
+            assert hold.stopped is None, f"STOPPED at {hold.stopped} during the drain"
+            continue
+        assert hold.stopped == first, f"STOPPED at {hold.stopped}, expected {first}"
+        cycles |= set(range(first, hold.leave + 1))
+    return cycles
 
 
 def stop_cycle(job, aborts, halts, slot):
@@ -275,7 +496,7 @@ def stop_cycle(job, aborts, halts, slot):
     return min(cands) if cands else None
 
 
-def check(log, jobs, program, aborts=(), halts=None):
+def check(log, jobs, program, aborts=(), halts=None, flog=None):
     halts = halts or {}
     for s in range(NUM_SLOTS):
         lane_log = log["lane"][s]
@@ -340,11 +561,31 @@ def check(log, jobs, program, aborts=(), halts=None):
         assert log["tag_err"][s] == want_err, \
             f"slot {s} tag_err {sorted(log['tag_err'][s])} != {sorted(want_err)}"
 
+    # diagnosis stop of slot 0: every result is back before STOPPED
+    want_stopped = set()
+    for job in jobs.get(DIAG_SLOT, []):
+        want_stopped |= expected_stopped(job)
+    assert log["stopped"] == want_stopped, \
+        f"STOPPED {sorted(log['stopped'])} != {sorted(want_stopped)}"
+    late = sorted(set(log["afail"][DIAG_SLOT]) & log["stopped"])
+    assert not late, f"attributed fails while stopped at {late}"
 
-async def run_and_check(bench, program, jobs, aborts=(), halts=None, bogus=()):
+    # fail log stops and the entries read while stopped
+    rises = {c for c in log["flog_stop"] if c - 1 not in log["flog_stop"]}
+    want_rises = set()
+    if flog is not None:
+        want_rises = {h.stop for job in jobs.get(DIAG_SLOT, []) for h in job.holds}
+    assert rises == want_rises, f"fail log stop at {sorted(rises)}, expected {sorted(want_rises)}"
+    for cycle, want, got in log["flog_reads"]:
+        assert got == want, f"fail log read at {cycle}: {got} != {want}"
+
+
+async def run_and_check(bench, program, jobs, aborts=(), halts=None, bogus=(), flog=None):
     await bench.load(program)
-    log = await bench.run(jobs, aborts=aborts, halts=halts, bogus=bogus)
-    check(log, jobs, bench.program, aborts=aborts, halts=halts)
+    log = await bench.run(jobs, aborts=aborts, halts=halts, bogus=bogus, flog=flog)
+    check(log, jobs, bench.program, aborts=aborts, halts=halts, flog=flog)
+    if flog is not None:
+        await bench.read_log(flog)
     return log
 
 
@@ -681,6 +922,213 @@ async def test_random_programs(dut):
         await run_and_check(bench, program, jobs)
 
 
+@cocotb.test()
+async def test_table_ready(dut):
+    """A start in the first cycle with uc_ready high runs the new program."""
+    bench = Bench(dut)
+    await bench.reset()
+    geoms = [Geometry(rows=1), Geometry(rows=2, mux_log2=1), Geometry(rows=3)]
+    jobs = {s: [Job(g, mem=s, fail_rate=0.2, delay=(4, 12), seed=s)] for s, g in enumerate(geoms)}
+    await run_and_check(bench, march("March C"), jobs)
+    # element 0 is written last, so every table stage changes with that write
+    program = [
+        Element(pause=0),
+        Element(ops=[(0, 1), (1, 0)], down=True, col_fast=True, bg=BG_CHECKER,
+                loop_en=True, loop_to=1, loop_count=1),
+        Element(pause=2),
+        Element(ops=[(1, 1)], last=True),
+    ]
+    await bench.load(program, readback=False, reverse=True)
+    jobs = {s: [Job(g, mem=8 + s, fail_rate=0.2, delay=(4, 12), seed=s)] for s, g in enumerate(geoms)}
+    log = await bench.run(jobs)
+    check(log, jobs, bench.program)
+    starts = {job.start for (job,) in jobs.values()}
+    assert starts == {min(starts)}, f"starts {starts}"
+    waits = [c for c in range(min(log["lane"][0]), min(starts))]
+    assert len(waits) == TABLE_SETTLE, f"started {len(waits)} cycles after the last write"
+
+
+# =============================================================================
+# Diagnosis stop and resume
+# =============================================================================
+def diag_job(geom, holds, distance=6, read_lat=3, fail_rate=0.3, seed=1):
+    trip = round_trip(distance, read_lat)
+    return Job(geom, mem=0x42, fail_rate=fail_rate, delay=(max(4, trip - 6), trip), seed=seed,
+               distance=distance, read_lat=read_lat, holds=holds)
+
+
+def index_of(program, geom, elem, op=0, loop=0, offset=0):
+    """Issue index of an operation, or of a pause cycle with offset."""
+    for index, item in enumerate(expand(program, geom)):
+        if item is not None and (item.elem, item.op, item.loop) == (elem, op, loop):
+            return index + offset
+    raise ValueError("no such operation")
+
+
+@cocotb.test()
+async def test_stop_resume_points(dut):
+    """Stops at an element boundary, a direction reversal, inside a loop and
+    in a pause resume with the exact sequence, tags and attribution."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = march("March C")
+    geom = Geometry(rows=4, mux_log2=1, row_mask=1, col_mask=1)
+    holds = [Hold(index_of(program, geom, 2)), Hold(index_of(program, geom, 4), wait=0),
+             Hold(index_of(program, geom, 4) + 5, wait=7)]
+    jobs = {DIAG_SLOT: [diag_job(geom, holds)]}
+    await run_and_check(bench, program, jobs)
+
+    # inside the second pass of a loop and in the middle of a pause
+    program = [
+        Element(ops=[(1, 0)]),
+        Element(ops=[(0, 0), (1, 1)], loop_en=False),
+        Element(pause=12),
+        Element(ops=[(0, 1), (1, 0)], down=True, loop_en=True, loop_to=1, loop_count=2),
+        Element(ops=[(0, 0)], last=True),
+    ]
+    geom = Geometry(rows=5, mux_log2=1)
+    pause = index_of(program, geom, 3) - 12
+    holds = [Hold(index_of(program, geom, 1, op=1, loop=1) + 4), Hold(pause + 7, wait=1),
+             Hold(index_of(program, geom, 3, loop=2) - 1, wait=2)]
+    jobs = {DIAG_SLOT: [diag_job(geom, holds, distance=2, read_lat=1, seed=2)]}
+    await run_and_check(bench, program, jobs)
+
+
+@cocotb.test()
+async def test_stop_every_item(dut):
+    """A stop before every issue cycle of a short program with loops, pauses
+    and one-cycle elements, including the END cycle."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = [
+        Element(ops=[(1, 0)]),
+        Element(pause=0),
+        Element(ops=[(0, 0)], down=True),
+        Element(pause=2, loop_en=True, loop_to=1, loop_count=1),
+        Element(ops=[(0, 0), (1, 1)], col_fast=True),
+        Element(pause=0, loop_en=True, loop_to=4, loop_count=1),
+        Element(ops=[(0, 1)], down=True, last=True),
+    ]
+    await bench.load(program)
+    for geom, distance, read_lat in ((Geometry(rows=1), 0, 1), (Geometry(rows=2), 3, 2)):
+        count = len(expand(program, geom))
+        for index in range(count + 1):
+            jobs = {DIAG_SLOT: [diag_job(geom, [Hold(index, wait=index % 3)], distance=distance,
+                                         read_lat=read_lat, seed=index)]}
+            log = await bench.run(jobs)
+            check(log, jobs, bench.program)
+
+
+@cocotb.test()
+async def test_stop_end(dut):
+    """Abort and halt of a stopped or draining slot send END. A stop after
+    END is ignored, and a stop in the first operation cycle holds before it."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = march("March X")
+    geom = Geometry(rows=6, mux_log2=1)
+    count = len(expand(program, geom))
+    cases = [
+        [Hold(20, action="abort", wait=4)],
+        [Hold(9), Hold(31, action="halt", wait=0)],
+        [Hold(count + 1, action="ignore")],
+        [Hold(count + 2, action="ignore")],
+        [Hold(0, wait=2), Hold(1, wait=0)],
+        [Hold(14, action="abort", wait=5, early=True)],
+        [Hold(25, action="halt", wait=0, early=True)],
+    ]
+    for number, holds in enumerate(cases):
+        jobs = {DIAG_SLOT: [diag_job(geom, holds, distance=number % 7, read_lat=1 + number % 3,
+                                     seed=number)]}
+        await run_and_check(bench, program, jobs)
+
+
+@cocotb.test()
+async def test_stop_other_slots(dut):
+    """A stopped slot 0 leaves the other slots running, and back-to-back
+    memories on slot 0 each restart the stop."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = march("March Y")
+    jobs = {DIAG_SLOT: [diag_job(Geometry(rows=7), [Hold(11), Hold(30, wait=5)], seed=3),
+                        diag_job(Geometry(rows=3, mux_log2=2), [Hold(2, wait=1)], distance=1,
+                                 read_lat=2, seed=4)]}
+    for s in range(1, NUM_SLOTS):
+        jobs[s] = [Job(GEOMETRIES[s], mem=s, fail_rate=0.1, delay=(4, 30), seed=20 + s)]
+    await run_and_check(bench, program, jobs)
+
+
+@cocotb.test()
+async def test_zero_pause_chain(dut):
+    """Looping zero-length pauses that reach each other directly, between
+    one-cycle elements, cost no cycle."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = [
+        Element(ops=[(1, 0)]),
+        Element(pause=0, loop_en=True, loop_to=1, loop_count=2),
+        Element(pause=0, loop_en=True, loop_to=2, loop_count=1),
+        Element(ops=[(0, 0)], down=True),
+        Element(pause=0, loop_en=True, loop_to=3, loop_count=1),
+        Element(pause=0),
+        Element(pause=0, loop_en=True, loop_to=6, loop_count=0),
+        Element(ops=[(0, 0)], last=True),
+    ]
+    geoms = [Geometry(rows=1), Geometry(rows=1, mux_log2=1), Geometry(rows=2)]
+    jobs = {s: [Job(g, mem=s, fail_rate=0.3, delay=(4, 12), seed=s)] for s, g in enumerate(geoms)}
+    await run_and_check(bench, program, jobs)
+
+
+# =============================================================================
+# Fail log
+# =============================================================================
+@cocotb.test()
+async def test_flog_stop_resume(dut):
+    """The log stops slot 0 on the STOP_N-th fail, holds every fail of the
+    drain, reads back in arrival order and restarts at every resume."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = march("March C")
+    for number, (stop_n, geom) in enumerate(((5, Geometry(rows=8, mux_log2=1, row_mask=2)),
+                                              (1, Geometry(rows=6, mux_log2=1)),
+                                              (17, Geometry(rows=16, mux_log2=2, col_mask=1)))):
+        flog = FlogModel(stop_n)
+        job = diag_job(geom, [], distance=number * 3, read_lat=1 + number, fail_rate=0.3,
+                       seed=40 + number)
+        job.mem = 0x80 + number
+        await run_and_check(bench, program, {DIAG_SLOT: [job]}, flog=flog)
+        assert sum(h.action == "resume" for h in job.holds) >= 2, "too few stops"
+
+
+@cocotb.test()
+async def test_flog_limits(dut):
+    """STOP_N above 96 stops at the 96th fail, STOP_N of zero never stops and
+    a full log counts drops. The log keeps the fails of every memory of a
+    run, and the stop count restarts with each memory."""
+    bench = Bench(dut)
+    await bench.reset()
+    program = march("March SS")
+    geom = Geometry(rows=12, mux_log2=1)
+    flog = FlogModel(200)
+    job = diag_job(geom, [], fail_rate=0.6, seed=50)
+    await run_and_check(bench, program, {DIAG_SLOT: [job]}, flog=flog)
+    assert job.holds and job.holds[0].stop is not None
+
+    flog = FlogModel(0)
+    job = diag_job(geom, [], fail_rate=0.6, seed=51)
+    await run_and_check(bench, program, {DIAG_SLOT: [job]}, flog=flog)
+    assert flog.dropped > 0 and not job.holds
+
+    flog = FlogModel(40)
+    jobs = {DIAG_SLOT: [diag_job(Geometry(rows=40), [], fail_rate=0.5, seed=52),
+                        diag_job(Geometry(rows=20, mux_log2=1), [], distance=2, read_lat=2,
+                                 fail_rate=0.5, seed=53)]}
+    jobs[DIAG_SLOT][1].mem = 0x17
+    await run_and_check(bench, march("March X"), jobs, flog=flog)
+    for job in jobs[DIAG_SLOT]:
+        assert any(h.action == "resume" for h in job.holds), "memory never stopped"
+
+
 # =============================================================================
 # Runner
 # =============================================================================
@@ -693,7 +1141,8 @@ def run_bench(test_filter):
     build = Path(os.environ.get("HMB_BUILD", root / "build")) / "units" / "seq"
     sources = [root / "rtl/pkg/hmb_pkg.sv", root / "rtl/build/test/hmb_build_pkg.sv"]
     for flist in ("rtl/if/if.f", "rtl/common/common.f", "rtl/agen/agen.f", "rtl/seq/seq.f",
-                  "rtl/agen/agen_sva.f", "rtl/seq/seq_sva.f"):
+                  "rtl/flog/flog.f", "rtl/agen/agen_sva.f", "rtl/seq/seq_sva.f",
+                  "rtl/flog/flog_sva.f"):
         for line in (root / flist).read_text().split():
             sources.append(root / line)
     sources.append(here / "hmb_seq_tb.sv")
@@ -719,4 +1168,8 @@ def run_bench(test_filter):
 
 
 def test_seq():
-    run_bench(None)
+    run_bench(r"^(?!.*\.test_zero_pause_chain$)")
+
+
+def test_seq_zero_pause_chain():
+    run_bench(r"\.test_zero_pause_chain$")

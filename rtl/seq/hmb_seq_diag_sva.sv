@@ -1,0 +1,83 @@
+// =============================================================================
+// hmb_seq_diag_sva.sv : table readiness and diagnosis stop checker
+// =============================================================================
+
+module hmb_seq_diag_sva
+  import hmb_pkg::*;
+#(
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned SETTLE    = 4
+) (
+    input logic      clk,
+    input logic      rst_n,
+    input logic      uc_we,
+    input logic      uc_ready,
+    input logic      start     [NUM_SLOTS],
+    input logic      stop,
+    input logic      resume,
+    input logic      stopped,
+    input cmd_kind_e lane_kind,
+    input logic      fail_valid,
+    input logic      fail_last
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Table readiness
+  // ===========================================================================
+  logic any_start;
+
+  always_comb begin
+    any_start = 1'b0;
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      any_start = any_start | start[s];
+    end
+  end
+
+  a_start_ready :
+  assert property (any_start |-> uc_ready);
+
+  a_ready_low :
+  assert property (uc_we |=> !uc_ready [* SETTLE]);
+
+  a_ready_back :
+  assert property (uc_we ##1 !uc_we [* SETTLE] |=> uc_ready);
+
+  // ===========================================================================
+  // Diagnosis slot
+  // ===========================================================================
+  // Every result of an issued operation reaches the log before STOPPED.
+  a_stopped_quiet :
+  assert property (stopped |-> !fail_valid && !fail_last);
+
+  a_stopped_no_op :
+  assert property (stopped |-> lane_kind != CMD_OP);
+
+  a_stopped_after_stop :
+  assert property ($rose(stopped) |-> $past(stop));
+
+  a_resume_when_stopped :
+  assert property (resume |-> stopped);
+
+endmodule
+
+bind hmb_seq hmb_seq_diag_sva #(
+    .NUM_SLOTS(NUM_SLOTS),
+    .SETTLE   (SETTLE)
+) u_seq_diag_sva (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .uc_we     (uc.we),
+    .uc_ready  (uc.ready),
+    .start     (slot.start),
+    .stop      (diag.stop),
+    .resume    (diag.resume),
+    .stopped   (diag.stopped),
+    .lane_kind (lanes.cmd[DIAG_SLOT].kind),
+    .fail_valid(afail.fail[DIAG_SLOT].valid),
+    .fail_last (afail.fail[DIAG_SLOT].last)
+);
