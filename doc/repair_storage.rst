@@ -10,22 +10,23 @@ Repair Storage and Distribution
 
 ``hmb_rrf`` holds one ``rrf_word_t`` (136 bits) per collar in a single-port
 RAM (``hmb_ram_1rw``, ``NUM_COLLARS`` words). Five requester ports share the
-RAM through a fixed-priority arbiter, and at most one access is made per
-cycle. The RAM inputs are registered, so the macro sees only flop outputs.
+RAM through one arbiter, and at most one access is made per cycle. The RAM
+inputs are registered, so the macro sees only flop outputs.
 
 After every ``rst_n`` the file runs a clear pass that writes zero to every
-word, one word per cycle, starting in the first cycle after reset. No
-requester is granted during the pass. ``rrf_ready`` rises in the cycle after
+word in ascending order, one word per cycle, starting in the first cycle after
+reset. The only requester served during the pass is the fuse merge, and only
+on a word below the pass pointer, which has already been cleared. The pass
+waits for the cycle of such an access. ``rrf_ready`` rises in the cycle after
 the last clear write is issued and stays high until the next reset. The clear
 pass takes ``NUM_COLLARS`` cycles (16 in the test build, 256 in the load and
-full builds).
+full builds) plus one cycle for each fuse merge access made during it.
 
 1.2 Arbiter
 -----------
 
 The ports are served in the priority order given below. A request waits while
-a higher one is served, and nothing limits how long a low-priority port can
-wait while higher ports keep requesting.
+a higher one is served.
 
 .. list-table:: Requester ports
    :header-rows: 1
@@ -35,7 +36,7 @@ wait while higher ports keep requesting.
      - Requester
    * - 0 (highest)
      - ``fuse``
-     - Fuse merge. Tied off while ``FUSE_EN`` is 0.
+     - Fuse merge, FUSE_PROG file walk and fused-flag writes. Tied off while ``FUSE_EN`` is 0.
    * - 1
      - ``ra2``
      - RA2 repair write-back.
@@ -48,6 +49,17 @@ wait while higher ports keep requesting.
    * - 4 (lowest)
      - ``csr``
      - RRF_CMD register access.
+
+The register port has a wait counter. It counts the cycles in which ``csr``
+requests without a grant and clears on the grant. When it reaches
+``CSR_WAIT_MAX`` = 4, the register request is granted ahead of every other
+port, so outside the clear pass a register request is granted at most 4
+cycles after it is raised. A counter that reaches the limit during the clear
+pass holds there, and the request is granted in the first cycle after the
+pass. The register file refuses RRF_CMD while busy, so in normal operation
+the register port does not meet RA2, the scheduler or the fuse controller,
+and the counter costs them no cycle. Under continuous requests from
+higher ports the register port gets one grant in every five cycles.
 
 1.3 Port Protocol
 -----------------
@@ -107,9 +119,10 @@ response.
 Accesses take effect in grant order. A read granted after a write to the same
 word returns the new word, even in the next cycle. A read-modify-write is
 therefore safe only when no other port writes the same word between the read
-and the write. The control sequence guarantees this: RA2 writes only the
+and the write. The control sequence guarantees this. RA2 writes only the
 words of memories it is analysing, the scheduler writes only after every
-report of the run is in, and register access is refused while busy.
+report of the run is in, the fuse controller runs only at power-on and in its
+own commands, and register access is refused while busy.
 
 2. Repair Distribution
 ======================
@@ -157,7 +170,8 @@ images, and the shift count stays exact.
        start of every load.
    * - ``rrf_ready``
      - in
-     - End of the clear pass. The power-on load starts on its rising edge.
+     - End of the clear pass. The power-on load starts in the first cycle in
+       which it and ``fuse.sensed`` (section 3.2) are both high.
 
 2.2 Check
 ---------
@@ -181,7 +195,8 @@ replaced after every load, whether the check passed or not.
 ----------
 
 A load starts in the cycle in which ``req`` is high, or at power-on in the
-first cycle with ``rrf_ready`` high. The first shift is two cycles later.
+first cycle with ``rrf_ready`` and ``fuse.sensed`` high. Without the fuse
+controller ``fuse.sensed`` is tied high. The first shift is two cycles later.
 Without a pause, ``done``, ``error`` and ``repair_done`` change ``T + 6``
 cycles after the start, where ``T`` is the largest ``CHAIN_LEN[k] + 32`` of
 the build, and ``busy`` falls in the same cycle. The measured load times are
@@ -202,3 +217,175 @@ given below.
 
 In the load build ``repair_done`` therefore rises 4,646 cycles after the end
 of the clear pass, within the specification's limit of 5,000 cycles.
+
+3. Fuse Controller
+==================
+
+3.1 Structure
+-------------
+
+``hmb_fuse`` is present when ``FUSE_EN`` is 1. It senses the eFuse records
+into the repair register file after every reset and on FUSE_SENSE, and
+programs new records on FUSE_PROG. It is built from the units below.
+
+.. list-table:: Fuse controller units
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``hmb_fuse``
+     - Command state, FUSE_STATUS counters, error pulse, macro and RRF port multiplexing.
+   * - ``hmb_fuse_sense``
+     - Sense requests, record check.
+   * - ``hmb_fuse_merge``
+     - Record queue and read-modify-write of the RRF words.
+   * - ``hmb_fuse_prog``
+     - File walk, program pulses, verify and fused-flag write.
+
+The controller is in one of three states: idle, sensing or programming. It
+enters sensing from reset and on ``sense_start``, and programming on
+``prog_start``. Only the engine of the current state drives the macro and the
+RRF port. ``efuse_prog`` is gated with ``rst_n``, so it is low from the start
+of reset even before the first clock edge has reset its flop.
+
+3.2 Interface
+-------------
+
+The controller connects to the scheduler, the distribution and the register
+file through ``hmb_fuse_if``, whose signals are listed below.
+
+.. list-table:: Fuse controller signals (``hmb_fuse_if``)
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Description
+   * - ``sense_start``
+     - in
+     - One-cycle start of a FUSE_SENSE sense and merge. Taken only while idle.
+   * - ``prog_start``
+     - in
+     - One-cycle start of FUSE_PROG. Taken only while idle.
+   * - ``abort``
+     - in
+     - During FUSE_PROG, ends the command after the record in progress.
+   * - ``busy``
+     - out
+     - High from reset to the end of the power-on sense, and while a command runs.
+   * - ``done``
+     - out
+     - One-cycle pulse at the end of FUSE_SENSE and FUSE_PROG, in the first idle cycle. No pulse at power-on.
+   * - ``sensed``
+     - out
+     - Rises once the power-on sense has merged its last record and the clear
+       pass has ended. Stays high until the next reset.
+   * - ``err``
+     - out
+     - One-cycle pulse per bad record, verify mismatch or full array.
+   * - ``next_rec``
+     - out
+     - FUSE_STATUS.NEXT. Cleared when a sense starts, set as each record returns, incremented by each verified or failed record of FUSE_PROG.
+   * - ``bad_recs``
+     - out
+     - FUSE_STATUS.BAD. Cleared when a sense starts, incremented per bad record.
+
+3.3 Sense
+---------
+
+The sense engine keeps one sense outstanding. It decides the next sense in
+the cycle in which the previous record returns, so a record takes the macro's
+sense latency plus one cycle (three cycles with a latency of two). A blank
+record or the last record of the array ends the sense, and NEXT is loaded in
+that cycle. Each returned record is registered and checked in the next cycle
+(marker, check bits, collar below ``NUM_COLLARS``, spare index below the
+descriptor's count). A valid record is pushed into the merge queue, and a bad
+one increments BAD and pulses ``err``.
+
+The merge queue holds four records. A sense is issued only while the queue
+holds at most two, which leaves room for the record being checked and the
+one being sensed. When the merge stalls, the sense therefore stops within two
+records, and the merge stays within the queue of the sense.
+
+3.4 Merge
+---------
+
+Each record is a read of its collar's word, a merge of the spare (valid and
+fused set, fresh cleared, address from the record) and a write. Read data
+returns two cycles after the grant. The port register is loaded in this
+order: a write held in the one-word write buffer, the write of the word merged
+in this cycle, the read of the next queued record.
+
+A read is let out only while at most one earlier record is still unwritten.
+That record is the last one merged, so a read that was granted before that
+record's write takes the merged word from the last-merge register instead of
+the RAM data whenever the collars match. The RAM then sees two accesses per
+record and the merge keeps up with a sense latency of one. Because nothing
+else writes the file during a sense, the last-merge register is valid for the
+whole sense and is cleared when the next sense starts.
+
+At power-on the merge runs beside the clear pass. A read of a word above the
+pass pointer waits for the pass, and meanwhile the sense stops on the full
+queue. Every write follows its read, so writes never wait for the pass.
+``sensed`` rises when the sense has ended, the queue is empty, every write has
+been granted and ``rrf_ready`` is high. The distribution starts the power-on
+load in the next cycle, so its reads are granted after the last merge write.
+
+3.5 Program
+-----------
+
+FUSE_PROG walks the file with reads issued one per cycle. Each returned word
+is screened for spares that are valid, not fused and within the descriptor's
+counts. The first word with such spares is captured and the walk stops there.
+The reads still in flight carry the old value of an epoch bit, which flips on
+a capture, and their data is dropped. After the captured word is done the walk
+reads again from the next collar. Words without work cost one cycle each, so
+FUSE_PROG with nothing to program ends about ``NUM_COLLARS + 8`` cycles after
+it starts.
+
+For each spare of the captured word, lowest field first, the record is built
+and programmed at NEXT. The sequence is one set-up cycle, a 16-cycle pulse on
+bit 31, and then for each other 1 bit in ascending order one cycle with
+``efuse_prog`` low followed by a 16-cycle pulse. ``efuse_addr`` and
+``efuse_bit`` change only in the cycles with ``efuse_prog`` low. After the
+last pulse the record is sensed and compared. On a match NEXT advances, the
+spare's fused flag is set in the captured word and the whole word is written
+back. This is a safe read-modify-write because nothing else writes the file
+during the command. On a mismatch NEXT advances, ``err`` pulses and the
+command ends. A record takes 17 cycles per 1 bit, plus the verify sense and
+the write.
+
+NEXT equal to ``FUSE_RECORDS`` when a spare is left ends the command with an
+``err`` pulse and no pulse on the macro. ``abort`` is remembered until the
+command ends. It ends the walk at once, and a record in progress is
+programmed, verified and flagged first. Before ``done`` the engine waits for
+its reads in flight to return.
+
+3.6 Checks
+----------
+
+The bound checkers ``hmb_rrf_sva`` and ``hmb_fuse_sva`` hold the assertions
+listed below, besides the port protocol checks of every requester.
+
+.. list-table:: Fuse and arbiter assertions
+   :header-rows: 1
+
+   * - Assertion
+     - Property
+   * - ``a_clear_grant_fuse_only``
+     - During the clear pass only the fuse port is granted.
+   * - ``a_clear_fuse_behind_pass``
+     - A fuse grant during the clear pass names a word the pass has already written.
+   * - ``a_csr_wait_bound``
+     - Outside the clear pass a register request is granted within 4 cycles.
+   * - ``a_pulse_length``
+     - Every program pulse lasts exactly 16 cycles.
+   * - ``a_pulse_stable``
+     - ``efuse_addr`` and ``efuse_bit`` are stable while ``efuse_prog`` is high.
+   * - ``a_no_prog_with_sense``, ``a_one_sense_out``
+     - No pulse together with a sense, at most one sense outstanding.
+   * - ``a_prog_not_below_start``, ``a_prog_at_next``
+     - A pulse addresses NEXT, never a record below NEXT at the start of the command.
+   * - ``a_flag_after_verify``
+     - A fused-flag write follows a sense, after the last pulse, that returned a valid record naming the written spare.
+   * - ``a_queue_no_overflow``, ``a_open_bound``, ``a_held_not_lost``
+     - The merge queue, the unwritten records and the write buffer stay within their sizes.

@@ -1,0 +1,1 @@
+rtl/fuse/hmb_fuse_sva.sv

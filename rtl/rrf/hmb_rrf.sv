@@ -1,5 +1,5 @@
 // =============================================================================
-// hmb_rrf.sv : repair register file with fixed-priority arbiter
+// hmb_rrf.sv : repair register file and its arbiter
 // =============================================================================
 
 module hmb_rrf
@@ -91,8 +91,15 @@ module hmb_rrf
   logic               clear_active;
   logic [WORD_AW-1:0] clear_addr;
   logic               clear_last;
+  logic               clear_step;
+  logic               fuse_early;
   logic               rrf_ready;
 
+  // The fuse merge may use a word the pass has already cleared, and the pass
+  // waits for that cycle, so the power-on sense runs beside the pass.
+  assign fuse_early = clear_active && req_vec[PORT_FUSE]
+      && (addr_vec[PORT_FUSE] < COLLAR_W'(clear_addr));
+  assign clear_step = clear_active && !fuse_early;
   assign clear_last = (clear_addr == WORD_AW'(NUM_COLLARS - 1));
 
   always_ff @(posedge clk) begin
@@ -100,7 +107,7 @@ module hmb_rrf
       clear_active <= 1'b1;
       clear_addr   <= '0;
       rrf_ready    <= 1'b0;
-    end else if (clear_active) begin
+    end else if (clear_step) begin
       clear_addr <= clear_addr + WORD_AW'(1);
       if (clear_last) begin
         clear_active <= 1'b0;
@@ -112,25 +119,59 @@ module hmb_rrf
   assign status.rrf_ready = rrf_ready;
 
   // ===========================================================================
-  // Fixed-priority arbiter
+  // Register access wait bound
+  // ===========================================================================
+  // A register request that has waited CSR_WAIT_MAX cycles goes ahead of the
+  // fixed priority, which bounds its wait outside the clear pass.
+  localparam int unsigned CSR_WAIT_MAX = 4;
+  localparam int unsigned CSR_WAIT_W = $clog2(CSR_WAIT_MAX + 1);
+
+  logic [CSR_WAIT_W-1:0] csr_wait;
+  logic                  csr_urgent;
+
+  assign csr_urgent = req_vec[PORT_CSR] && (csr_wait == CSR_WAIT_W'(CSR_WAIT_MAX));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      csr_wait <= '0;
+    end else if (!req_vec[PORT_CSR] || gnt_vec[PORT_CSR]) begin
+      csr_wait <= '0;
+    end else if (!csr_urgent) begin
+      csr_wait <= csr_wait + 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Arbiter
   // ===========================================================================
   logic      [WORD_AW-1:0] grant_addr;
   logic                    grant_we;
   rrf_word_t               grant_wdata;
 
   always_comb begin
-    gnt_vec     = '0;
+    gnt_vec = '0;
+    if (fuse_early) begin
+      gnt_vec[PORT_FUSE] = 1'b1;
+    end else if (csr_urgent && !clear_active) begin
+      gnt_vec[PORT_CSR] = 1'b1;
+    end else if (!clear_active) begin
+      for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+        if (req_vec[p]) begin
+          gnt_vec = NUM_PORTS'(1) << p;
+        end
+      end
+    end
+  end
+
+  always_comb begin
     grant_addr  = '0;
     grant_we    = 1'b0;
     grant_wdata = '0;
-    if (!clear_active) begin
-      for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-        if (req_vec[p]) begin
-          gnt_vec     = NUM_PORTS'(1) << p;
-          grant_addr  = addr_vec[p][WORD_AW-1:0];
-          grant_we    = we_vec[p];
-          grant_wdata = wdata_vec[p];
-        end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (gnt_vec[p]) begin
+        grant_addr  = addr_vec[p][WORD_AW-1:0];
+        grant_we    = we_vec[p];
+        grant_wdata = wdata_vec[p];
       end
     end
   end
@@ -155,16 +196,16 @@ module hmb_rrf
       access_read <= '0;
       return_read <= '0;
     end else begin
-      access_en   <= clear_active | (|gnt_vec);
-      access_we   <= clear_active | grant_we;
-      access_addr <= clear_active ? clear_addr : grant_addr;
+      access_en   <= clear_step | (|gnt_vec);
+      access_we   <= clear_step | grant_we;
+      access_addr <= clear_step ? clear_addr : grant_addr;
       access_read <= grant_we ? '0 : gnt_vec;
       return_read <= access_read;
     end
   end
 
   always_ff @(posedge clk) begin
-    access_wdata <= clear_active ? '0 : grant_wdata;
+    access_wdata <= clear_step ? '0 : grant_wdata;
   end
 
   assign rvalid_vec = return_read;

@@ -5,11 +5,18 @@
 module hmb_rrf_sva
   import hmb_pkg::*;
 #(
-    parameter int unsigned NUM_PORTS = 5
+    parameter int unsigned NUM_PORTS    = 5,
+    parameter int unsigned NUM_WORDS    = 16,
+    parameter int unsigned WORD_AW      = 4,
+    parameter int unsigned PORT_FUSE    = 0,
+    parameter int unsigned PORT_CSR     = 4,
+    parameter int unsigned CSR_WAIT_MAX = 4
 ) (
     input logic                               clk,
     input logic                               rst_n,
     input logic                               clear_active,
+    input logic                               clear_step,
+    input logic [  WORD_AW-1:0]               clear_addr,
     input logic                               rrf_ready,
     input logic [NUM_PORTS-1:0]               req_vec,
     input logic [NUM_PORTS-1:0]               we_vec,
@@ -32,8 +39,25 @@ module hmb_rrf_sva
   a_grant_has_request :
   assert property ((gnt_vec & ~req_vec) == '0);
 
-  a_no_grant_in_clear :
-  assert property (clear_active |-> gnt_vec == '0);
+  // only the fuse merge, and only on a word already cleared
+  a_clear_grant_fuse_only :
+  assert property (clear_active |-> (gnt_vec & ~(NUM_PORTS'(1) << PORT_FUSE)) == '0);
+
+  logic [NUM_WORDS-1:0] cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cleared <= '0;
+    end else if (clear_step) begin
+      cleared[clear_addr] <= 1'b1;
+    end
+  end
+
+  a_clear_fuse_behind_pass :
+  assert property (clear_active && gnt_vec[PORT_FUSE] |-> cleared[addr_vec[PORT_FUSE][WORD_AW-1:0]]);
+
+  a_csr_wait_bound :
+  assert property (req_vec[PORT_CSR] && !clear_active |-> ##[0:CSR_WAIT_MAX] gnt_vec[PORT_CSR]);
 
   a_ready_after_clear :
   assert property (rrf_ready == !clear_active);
@@ -58,11 +82,18 @@ module hmb_rrf_sva
 endmodule
 
 bind hmb_rrf hmb_rrf_sva #(
-    .NUM_PORTS(NUM_PORTS)
+    .NUM_PORTS   (NUM_PORTS),
+    .NUM_WORDS   (hmb_build_pkg::NUM_COLLARS),
+    .WORD_AW     (WORD_AW),
+    .PORT_FUSE   (PORT_FUSE),
+    .PORT_CSR    (PORT_CSR),
+    .CSR_WAIT_MAX(CSR_WAIT_MAX)
 ) u_rrf_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .clear_active(clear_active),
+    .clear_step  (clear_step),
+    .clear_addr  (clear_addr),
     .rrf_ready   (rrf_ready),
     .req_vec     (req_vec),
     .we_vec      (we_vec),

@@ -1,0 +1,139 @@
+// =============================================================================
+// hmb_fuse_sense.sv : fuse record sense and record check
+// =============================================================================
+
+module hmb_fuse_sense
+  import hmb_pkg::*;
+  import hmb_build_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // control
+    input  logic start,
+    input  logic room,
+    output logic finished,
+
+    // eFuse macro
+    output logic               sense,
+    output logic [FUSE_AW-1:0] addr,
+    input  logic               rvalid,
+    input  logic [       31:0] rdata,
+
+    // checked records
+    output logic                  push,
+    output logic [  COLLAR_W-1:0] collar,
+    output logic                  kind,
+    output logic [   SPARE_W-1:0] spare_index,
+    output logic [     ROW_W-1:0] spare_addr,
+    output logic                  bad,
+    output logic                  next_load,
+    output logic [FUSE_CNT_W-1:0] next_value
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  localparam logic [FUSE_CNT_W-1:0] LAST_INDEX = FUSE_CNT_W'(FUSE_RECORDS - 1);
+
+  // ===========================================================================
+  // Sense issue
+  // ===========================================================================
+  // One sense is out at a time. The next one is decided in the cycle its
+  // predecessor returns, so a record takes the sense latency plus one cycle.
+  logic                  active;
+  logic                  waiting;
+  logic [FUSE_CNT_W-1:0] sense_index;
+  logic [FUSE_CNT_W-1:0] out_index;
+  logic                  returned;
+  logic                  blank;
+  logic                  stop;
+  logic                  issue;
+
+  assign returned = waiting && rvalid;
+  assign blank    = (rdata == '0);
+  assign stop     = returned && (blank || (out_index == LAST_INDEX));
+  assign issue    = active && (!waiting || returned) && !stop && room;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      active <= 1'b1;
+      waiting <= 1'b0;
+      sense_index <= '0;
+      sense <= 1'b0;
+    end else begin
+      sense <= issue;
+      if (start) begin
+        active <= 1'b1;
+        waiting <= 1'b0;
+        sense_index <= '0;
+      end else begin
+        if (stop) begin
+          active <= 1'b0;
+        end
+        if (issue) begin
+          sense_index <= sense_index + 1'b1;
+          waiting <= 1'b1;
+        end else if (returned) begin
+          waiting <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      out_index <= sense_index;
+    end
+  end
+
+  assign addr       = out_index[FUSE_AW-1:0];
+  assign next_load  = returned;
+  assign next_value = blank ? out_index : out_index + 1'b1;
+
+  // ===========================================================================
+  // Record check
+  // ===========================================================================
+  logic                        check_valid;
+  fuse_rec_t                   record;
+  logic      [SPARE_CNT_W-1:0] row_count;
+  logic      [SPARE_CNT_W-1:0] col_count;
+  logic      [SPARE_CNT_W-1:0] spare_count;
+  logic                        marker_ok;
+  logic                        check_ok;
+  logic                        collar_ok;
+  logic                        spare_ok;
+  logic                        record_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid <= 1'b0;
+    end else begin
+      check_valid <= returned && !blank;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (returned) begin
+      record <= fuse_rec_t'(rdata);
+    end
+  end
+
+  assign row_count   = desc_of(record.collar).spare_rows;
+  assign col_count   = desc_of(record.collar).spare_cols;
+  assign spare_count = record.kind ? col_count : row_count;
+  assign marker_ok   = record.programmed;
+  assign check_ok    = (fuse_check(record) == record.check);
+  assign collar_ok   = (int'(record.collar) < NUM_COLLARS);
+  assign spare_ok    = (SPARE_CNT_W'(record.index) < spare_count);
+  assign record_ok   = marker_ok && check_ok && collar_ok && spare_ok;
+
+  assign collar      = record.collar;
+  assign kind        = record.kind;
+  assign spare_index = record.index;
+  assign spare_addr  = record.addr;
+  assign push        = check_valid && record_ok;
+  assign bad         = check_valid && !record_ok;
+  assign finished    = !active && !waiting && !check_valid;
+
+endmodule

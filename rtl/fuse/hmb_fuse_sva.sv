@@ -1,0 +1,235 @@
+// =============================================================================
+// hmb_fuse_sva.sv : fuse controller macro, program and merge checks
+// =============================================================================
+
+module hmb_fuse_sva
+  import hmb_pkg::*;
+#(
+    parameter int unsigned FUSE_AW      = 8,
+    parameter int unsigned PULSE_CYCLES = 16,
+    parameter int unsigned QUEUE_DEPTH  = 4,
+    parameter int unsigned COUNT_W      = 3,
+    parameter int unsigned OPEN_W       = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // eFuse macro
+    input logic [FUSE_AW-1:0] efuse_addr,
+    input logic               efuse_sense,
+    input logic               efuse_rvalid,
+    input logic [       31:0] efuse_rdata,
+    input logic               efuse_prog,
+    input logic [        4:0] efuse_bit,
+
+    // command and status
+    input logic                  prog_start,
+    input logic                  programming,
+    input logic                  busy,
+    input logic                  done,
+    input logic                  sensed,
+    input logic [FUSE_CNT_W-1:0] next_rec,
+
+    // repair register file port
+    input logic                     rrf_req,
+    input logic                     rrf_we,
+    input logic      [COLLAR_W-1:0] rrf_addr,
+    input rrf_word_t                rrf_wdata,
+    input logic                     rrf_gnt,
+    input logic                     rrf_rvalid,
+
+    // merge pipeline
+    input logic               queue_push,
+    input logic               queue_pop,
+    input logic [COUNT_W-1:0] queue_count,
+    input logic [ OPEN_W-1:0] open,
+    input logic               merge_returned,
+    input logic               held_valid,
+    input logic               write_held,
+    input logic               write_now,
+    input logic               prog_returned
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Macro protocol
+  // ===========================================================================
+  logic sense_out;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sense_out <= 1'b0;
+    end else if (efuse_sense) begin
+      sense_out <= 1'b1;
+    end else if (efuse_rvalid) begin
+      sense_out <= 1'b0;
+    end
+  end
+
+  a_one_sense_out :
+  assert property (efuse_sense |-> !sense_out);
+
+  a_no_prog_with_sense :
+  assert property (!(efuse_prog && efuse_sense));
+
+  a_prog_no_sense_out :
+  assert property (efuse_prog |-> !sense_out);
+
+  a_pulse_length :
+  assert property ($rose(efuse_prog) |-> efuse_prog [* PULSE_CYCLES] ##1 !efuse_prog);
+
+  a_pulse_stable :
+  assert property (efuse_prog && $past(efuse_prog) |-> $stable(efuse_addr) && $stable(efuse_bit));
+
+  // ===========================================================================
+  // Append-only program
+  // ===========================================================================
+  logic [FUSE_CNT_W-1:0] start_next;
+
+  always_ff @(posedge clk) begin
+    if (prog_start) begin
+      start_next <= next_rec;
+    end
+  end
+
+  a_prog_in_command :
+  assert property (efuse_prog |-> programming);
+
+  a_prog_not_below_start :
+  assert property (efuse_prog |-> FUSE_CNT_W'(efuse_addr) >= start_next);
+
+  a_prog_at_next :
+  assert property (efuse_prog |-> FUSE_CNT_W'(efuse_addr) == next_rec);
+
+  // ===========================================================================
+  // Fused flag only after a verified sense
+  // ===========================================================================
+  // The last record sensed since the last pulse must be a valid record that
+  // names the spare, and the word written must hold that spare fused.
+  logic                  verified;
+  fuse_rec_t             sensed_rec;
+  logic                  flag_write;
+  logic                  flag_valid;
+  logic                  flag_fused;
+  logic      [ROW_W-1:0] flag_addr;
+  logic                  record_ok;
+  logic                  spare_ok;
+  logic                  names_spare;
+
+  always_comb begin
+    if (sensed_rec.kind) begin
+      flag_valid = rrf_wdata.col[sensed_rec.index].valid;
+      flag_fused = rrf_wdata.col[sensed_rec.index].fused;
+      flag_addr  = rrf_wdata.col[sensed_rec.index].addr;
+    end else begin
+      flag_valid = rrf_wdata.row[sensed_rec.index].valid;
+      flag_fused = rrf_wdata.row[sensed_rec.index].fused;
+      flag_addr  = rrf_wdata.row[sensed_rec.index].addr;
+    end
+  end
+
+  assign flag_write  = programming && rrf_req && rrf_we && rrf_gnt;
+  assign record_ok   = sensed_rec.programmed && (fuse_check(sensed_rec) == sensed_rec.check);
+  assign spare_ok    = flag_valid && flag_fused && (flag_addr == sensed_rec.addr);
+  assign names_spare = record_ok && spare_ok && (sensed_rec.collar == rrf_addr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verified <= 1'b0;
+    end else if (efuse_prog || flag_write || prog_start) begin
+      verified <= 1'b0;
+    end else if (programming && efuse_rvalid) begin
+      verified <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (programming && efuse_rvalid) begin
+      sensed_rec <= fuse_rec_t'(efuse_rdata);
+    end
+  end
+
+  a_flag_after_verify :
+  assert property (flag_write |-> verified && names_spare);
+
+  // ===========================================================================
+  // Command status
+  // ===========================================================================
+  a_done_pulse :
+  assert property (done |=> !done);
+
+  a_done_ends_busy :
+  assert property (done |-> !busy);
+
+  a_sensed_stays :
+  assert property (sensed |=> sensed);
+
+  // ===========================================================================
+  // Merge pipeline
+  // ===========================================================================
+  a_queue_no_overflow :
+  assert property (queue_push |-> queue_count < COUNT_W'(QUEUE_DEPTH));
+
+  a_queue_no_underflow :
+  assert property (queue_pop |-> queue_count != '0);
+
+  a_open_bound :
+  assert property (open <= OPEN_W'(2));
+
+  a_held_not_lost :
+  assert property (merge_returned && !write_now |-> !held_valid || write_held);
+
+  a_return_expected :
+  assert property (rrf_rvalid == (merge_returned || prog_returned));
+
+  a_rrf_hold :
+  assert property (rrf_req && !rrf_gnt |=> rrf_req && $stable(
+      rrf_we
+  ) && $stable(
+      rrf_addr
+  ) && $stable(
+      rrf_wdata
+  ));
+
+endmodule
+
+bind hmb_fuse hmb_fuse_sva #(
+    .FUSE_AW    (hmb_build_pkg::FUSE_AW),
+    .QUEUE_DEPTH(MERGE_DEPTH),
+    .COUNT_W    ($clog2(MERGE_DEPTH + 1)),
+    .OPEN_W     (2)
+) u_fuse_sva (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .efuse_addr    (efuse_addr),
+    .efuse_sense   (efuse_sense),
+    .efuse_rvalid  (efuse_rvalid),
+    .efuse_rdata   (efuse_rdata),
+    .efuse_prog    (efuse_prog),
+    .efuse_bit     (efuse_bit),
+    .prog_start    (prog_start),
+    .programming   (state == PROGRAMMING),
+    .busy          (fuse.busy),
+    .done          (fuse.done),
+    .sensed        (fuse.sensed),
+    .next_rec      (next_rec),
+    .rrf_req       (rrf.req),
+    .rrf_we        (rrf.we),
+    .rrf_addr      (rrf.addr),
+    .rrf_wdata     (rrf.wdata),
+    .rrf_gnt       (rrf.gnt),
+    .rrf_rvalid    (rrf.rvalid),
+    .queue_push    (u_merge.push),
+    .queue_pop     (u_merge.pop),
+    .queue_count   (u_merge.count),
+    .open          (u_merge.open),
+    .merge_returned(u_merge.returned),
+    .held_valid    (u_merge.held_valid),
+    .write_held    (u_merge.write_held),
+    .write_now     (u_merge.write_now),
+    .prog_returned (u_prog.flight_valid[1])
+);
