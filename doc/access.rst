@@ -1,19 +1,26 @@
-==========================================
-Haast-MBISR APB Slave and Register File
-==========================================
+=====================================================
+Haast-MBISR Access Unit: APB, TAP and Register File
+=====================================================
 
 1. Design
 =========
 
-Software reaches the controller through an APB4 slave (``hmb_apb``) and a
-register file with command decode (``hmb_csr``). The slave turns each APB
-transfer into one request on the internal register bus (``hmb_reg_if``). The
-register file serves two such buses, one from the APB slave and one from the
-TAP, and answers every request it takes exactly one cycle later with a
-registered acknowledge, read data and error flag. The register map and the
-access rules are those of the Haast-MBISR Interface Specification, sections 4
-and 5. This note gives the timing and the behaviour that the map leaves to the
-implementation.
+Software reaches the controller through an APB4 slave (``hmb_apb``) and, when
+``TAP_EN`` is set, through the register-access data register of an IEEE
+1149.1 TAP (``hmb_tap``). Both turn each transfer into one request on an
+internal register bus (``hmb_reg_if``). The register file with command decode
+(``hmb_csr``) serves the two buses and answers every request it takes with a
+registered acknowledge, read data and error flag, one cycle after it takes the
+request or, for a fail log read, one cycle after the log returns the entry.
+The fail log registers and their read path sit in ``hmb_csr_flog``.
+
+The TAP consists of the controller (``hmb_tap_fsm``), the instruction and data
+registers in ``hmb_tap``, and the crossing into ``clk`` (``hmb_tap_cdc``). Its
+``clk`` half is a master on the register file's TAP port, like the APB slave.
+
+The register map and the access rules are those of the Haast-MBISR Interface
+Specification, sections 4, 5 and 16. This note gives the timing and the
+behaviour that the map leaves to the implementation.
 
 2. Ports
 ========
@@ -36,6 +43,27 @@ The ports of ``hmb_apb`` are listed below. All are in the ``clk`` domain.
      - ``hmb_reg_if.master``
      - Register bus toward ``hmb_csr``.
 
+The ports of ``hmb_tap`` are listed below.
+
+.. list-table:: ``hmb_tap`` ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``tck``, ``trst_n``, ``tms``, ``tdi``
+     - in
+     - TAP clock, asynchronous reset, mode and data in.
+   * - ``tdo``, ``tdo_en``
+     - out
+     - Data out and its enable, both from flops on the falling edge of ``tck``.
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and reset of the register bus side.
+   * - ``regs``
+     - ``hmb_reg_if.master``
+     - Register bus toward ``hmb_csr``, in the ``clk`` domain.
+
 The ports of ``hmb_csr`` are listed below.
 
 .. list-table:: ``hmb_csr`` ports
@@ -52,7 +80,7 @@ The ports of ``hmb_csr`` are listed below.
      - Command pulse, enables, budget and CTRL.ABORT_STOP to the scheduler, status and counters back.
    * - ``uc``
      - ``hmb_uc_if.csr``
-     - Microcode store port. ``word`` 0 selects UC_OPS, 1 selects UC_CTRL.
+     - Microcode store port. ``word`` 0 selects UC_OPS, 1 selects UC_CTRL. ``ready`` reports the sequencer tables current.
    * - ``rrf``
      - ``hmb_rrf_if.req_port``
      - Register access port of the repair register file.
@@ -62,6 +90,12 @@ The ports of ``hmb_csr`` are listed below.
    * - ``tag_err``
      - ``hmb_afail_if.err``
      - One pulse per dropped fail, one bit per slot.
+   * - ``fuse``
+     - ``hmb_fuse_if.csr``
+     - Error pulse, next blank record and bad record count of the fuse controller.
+   * - ``diag``
+     - ``hmb_diag_if.csr``
+     - STOP_N to the fail log, the log's entry read port, COUNT and DROPPED.
    * - ``irq``
      - out
      - IRQ.DONE and CTRL.IRQ_EN.
@@ -74,13 +108,25 @@ The ports of ``hmb_csr`` are listed below.
 
 The slave launches the register request in the setup cycle of a transfer. The
 register file takes it in the first access cycle and answers in the second,
-so every transfer has exactly one wait state. The answer reaches ``pready``,
-``prdata`` and ``pslverr`` without further logic except the reset gate.
+so a transfer has one wait state unless the register file holds it. The
+answer reaches ``pready``, ``prdata`` and ``pslverr`` without further logic
+except the reset gate.
 
-An access to RRF_ADDR, RRF_CMD, RRF_DATA or RRF_FLAGS made while an RRF_CMD
-access is in progress is held until that access ends, which adds wait states.
-The same holds for the unmapped words between 0x180 and 0x1BC. Other
-registers are served at the normal rate during that time.
+The register file holds a request, which adds wait states, in the cases
+listed below. The other port is served at the normal rate meanwhile, except
+during a fail log read.
+
+.. list-table:: Held requests
+   :header-rows: 1
+
+   * - Request
+     - Held while
+   * - RRF_ADDR, RRF_CMD, RRF_DATA, RRF_FLAGS and the unmapped words between 0x180 and 0x1AF
+     - An RRF_CMD access is in progress.
+   * - CMD
+     - The previous command has not yet reached the scheduler, at most five cycles (4.2).
+   * - Any request of either port
+     - A fail log read is waiting for the log (4.3).
 
 3.2 Register bus
 ----------------
@@ -88,9 +134,8 @@ registers are served at the normal rate during that time.
 A master holds ``req`` and its request fields until ``ack``, and drops ``req``
 in the cycle after ``ack``. The register file takes at most one request per
 cycle and takes no request from a master in the cycle it acknowledges that
-master.
-A TAP request that meets an APB request is therefore taken one cycle after
-the APB request.
+master. A TAP request that meets an APB request is therefore taken one cycle
+after the APB request.
 
 3.3 Reset
 ---------
@@ -103,6 +148,9 @@ launched again and completes normally.
 4. Register Behaviour
 =====================
 
+4.1 Implementation rules
+------------------------
+
 The register file resolves the cases below, which the map leaves open.
 
 .. list-table:: Implementation rules
@@ -111,34 +159,163 @@ The register file resolves the cases below, which the map leaves open.
    * - Case
      - Behaviour
    * - Write with some strobes low
-     - Only bytes with ``pstrb`` high change. CMD, CTRL, IRQ, RRF_ADDR, RRF_CMD and RRF_FLAGS act only when ``pstrb[0]`` is high.
+     - Only bytes with ``pstrb`` high change. CMD, CTRL, IRQ, RRF_ADDR, RRF_CMD, RRF_FLAGS, FLOG_CTRL and FLOG_PTR act only when ``pstrb[0]`` is high.
    * - Read of a write-only register
      - CMD and RRF_CMD read as zero without error.
    * - Flag set and write-one-to-clear in one cycle
      - The flag stays set (ERROR and IRQ).
    * - ERROR.LOAD
      - Set when the load error rises, and again at the end of every failing load.
+   * - ERROR.FUSE
+     - Set by every ``fuse.err`` pulse.
    * - CNT_TAGERR
      - Counts every dropped fail of every slot and holds at 0xFFFF.
    * - RRF_CMD with a value other than 1 or 2
      - No action and no error.
    * - UC_OPS or UC_CTRL write with some strobes low
      - The other bytes are read from the store in the same cycle and written back.
-
-A write to CMD gives a one-cycle ``run.cmd_valid`` pulse one cycle after the
-register file takes it, with the opcode in ``run.cmd``. The scheduler decides
-whether the command is taken, so a write to CMD never returns an error.
+   * - FLOG_CTRL above 96
+     - Reads back as written. The log is given 96.
+   * - Refused read (FLOG_DATA while BUSY is set and STOPPED is not)
+     - Read data zero with the error.
+   * - FLOG registers with ``FAIL_LOG_EN`` at 0
+     - Read as zero. Writes to FLOG_CTRL and FLOG_PTR complete without error and change nothing. FLOG_DATA is refused while busy as above.
 
 The microcode store must return ``uc.rdata`` for ``uc.elem`` and ``uc.word`` in
 the same cycle, because reads and partial writes use it in the cycle they are
 taken.
 
-5. Assertions
+4.2 Commands
+------------
+
+A write to CMD is passed to the scheduler as a one-cycle ``run.cmd_valid``
+pulse with the opcode in ``run.cmd``. The pulse comes one cycle after the
+register file takes the write when ``uc.ready`` is high in the cycle of the
+take. Otherwise the command waits in the register file until ``uc.ready`` is
+high, and the pulse follows one cycle later. The sequencer drops ``uc.ready``
+for four cycles after every microcode store write, so the wait is at most four
+cycles. The scheduler decides whether the command is taken, so a write to CMD
+never returns an error.
+
+From the take of a CMD write until the cycle after its pulse, a further CMD
+write is held and idle-only writes are refused. This keeps the pulse a single
+cycle, lets the scheduler refuse a second command as it would while BUSY is
+set, and keeps the microcode store unchanged under a command that has not yet
+raised BUSY.
+
+4.3 Fail log reads
+------------------
+
+A read of FLOG_DATA[w] is served from the entry at FLOG_PTR. When FLOG_PTR is
+at or above COUNT, or ``FAIL_LOG_EN`` is 0, it reads zero with the normal
+timing. Otherwise the register file raises ``diag.rd_req`` for one cycle in
+the cycle after it takes the read, with the entry index on ``diag.rd_entry``,
+and holds the index until the log returns the entry with ``diag.rd_valid``.
+The word is selected from ``diag.rd_data`` and answered in the next cycle. No
+other request of either port is taken meanwhile. With a log read latency of
+``L`` cycles from ``diag.rd_req`` to ``diag.rd_valid``, an APB read of
+FLOG_DATA has ``L + 2`` wait states.
+
+FLOG_PTR increments, wrapping from 127 to 0, when a read of FLOG_DATA[6] is
+taken, whether or not the entry is held. A refused read does not move it.
+
+5. TAP
+======
+
+5.1 Controller and registers
+----------------------------
+
+``hmb_tap_fsm`` is the 16-state controller of IEEE 1149.1 with the standard's
+state encoding. Every TAP flop is cleared asynchronously by the ``tck``
+reset, which falls with ``trst_n`` and rises on the second rising edge of
+``tck`` after ``trst_n`` has risen (``hmb_sync`` as a reset synchronizer). The
+controller therefore ignores ``tms`` for those two edges and stays in
+Test-Logic-Reset.
+
+The instruction register captures ``0101`` and takes its new value on the
+rising edge of ``tck`` that leaves Update-IR. Test-Logic-Reset loads IDCODE.
+BYPASS, IDCODE and REG_ACCESS share one 46-bit shift register, which shifts
+in at the top bit of the selected register's length (bit 0, 31 or 45) and out
+at bit 0. A REG_ACCESS update starts the access on the rising edge of ``tck``
+that leaves Update-DR. Both updates act half a ``tck`` cycle later than the
+falling edge named by the standard, which cannot be seen at the pins.
+
+``tdo`` and ``tdo_en`` are registered on the falling edge of ``tck``.
+``tdo_en`` rises on the falling edge in Shift-IR or Shift-DR and falls on the
+first falling edge outside them, or at once with the ``tck`` reset. ``tdo`` is
+not reset and holds its last value outside those states, so it changes only
+on a falling edge.
+
+5.2 Crossing
+------------
+
+The crossing ``hmb_tap_cdc`` carries one access at a time with a four-phase
+handshake, as shown below. Only the request and the acknowledge pass through
+synchronizers (``hmb_sync``, two flops).
+
+.. list-table:: TAP access handshake
+   :header-rows: 1
+
+   * - Step
+     - Domain
+     - Action
+   * - 1
+     - ``tck``
+     - Update-DR with START loads write, address and data and raises the request.
+   * - 2
+     - ``clk``
+     - The synchronized request is seen high. The fields are copied into ``clk`` flops and the register bus request is raised.
+   * - 3
+     - ``clk``
+     - The register file answers. Read data and error are kept in ``clk`` flops and the acknowledge is raised.
+   * - 4
+     - ``tck``
+     - The synchronized acknowledge is seen high. The result is copied into the capture register and the request is dropped.
+   * - 5
+     - ``clk``
+     - The request is seen low and the acknowledge is dropped.
+   * - 6
+     - ``tck``
+     - The acknowledge is seen low. READY is set.
+
+The request fields are stable from step 1 until step 4, and the answer from
+step 3 until step 5, so the unsynchronized fields are sampled only while they
+are steady. Both paths need a maximum delay constraint in place of a timing
+path between the clocks. With ``tck`` at 50 MHz and ``clk`` at 480 MHz, step 6
+is reached on the fifth rising edge of ``tck`` after the edge that leaves
+Update-DR, so a Capture-DR on the sixth edge or later captures READY. This was
+measured in a bench of the access unit with ``clk`` at 500 MHz. It holds
+whenever steps 2 and 3 take less than one ``tck`` period, which they do for
+any ``clk`` above 250 MHz.
+
+5.3 Resets
+----------
+
+The ``tck`` reset and the Test-Logic-Reset state clear the request and the
+result on the ``tck`` side. If the ``clk`` side had already accepted the
+access, it finishes it. When it sees the request fall before the register
+file has answered, it drops the answer and returns to idle without raising
+the acknowledge. When the acknowledge is already up, it falls as in step 5.
+The next access can start as soon as the acknowledge is seen low, and the
+``clk`` side takes it as a new request because it has seen the request low.
+
+After a ``clk`` reset the ``clk`` side takes a request only after it has seen
+it low. The request synchronizer reads low while ``rst_n`` is low, so its
+output is used only from the second cycle after reset, when it shows the real
+request again. A request raised before or during a ``clk`` reset therefore
+stays pending until Test-Logic-Reset or ``trst_n`` drops it, and one raised
+after the reset is served.
+
+A cancelled request stays low for at least five ``tck`` cycles, because no
+path through the controller leads from Test-Logic-Reset to Update-DR faster.
+The ``clk`` side sees that low for any ``clk`` faster than ``tck``.
+
+6. Assertions
 =============
 
-The bound checkers ``hmb_access_sva`` (on ``hmb_apb``) and ``hmb_csr_sva`` (on
-``hmb_csr``) are compiled with ``rtl/hmb_sva.f`` in simulation. They check the
-properties listed below.
+The bound checkers ``hmb_access_sva`` (on ``hmb_apb``), ``hmb_csr_sva`` (on
+``hmb_csr``) and ``hmb_tap_cdc_sva`` (on ``hmb_tap_cdc``) are compiled with
+``rtl/hmb_sva.f`` in simulation. They check the properties listed below.
 
 .. list-table:: Checked properties
    :header-rows: 1
@@ -152,6 +329,14 @@ properties listed below.
    * - ``hmb_csr_sva``
      - At most one acknowledge per cycle, TAP never answered in the cycle APB is.
    * - ``hmb_csr_sva``
-     - ``run.cmd_valid`` is a single-cycle pulse, no microcode write while busy, no enable bit above the build's collars.
+     - ``run.cmd_valid`` is a single-cycle pulse and comes only after ``uc.ready`` was high, no microcode write while busy or while a command waits, no enable bit above the build's collars.
    * - ``hmb_csr_sva``
      - RRF request held until grant, read data only while an RRF_CMD read is waiting for it.
+   * - ``hmb_csr_sva``
+     - One fail log read at a time, ``diag.rd_valid`` only while a read waits, no acknowledge while it waits, acknowledge in the cycle after the entry returns.
+   * - ``hmb_tap_cdc_sva``
+     - Request and its fields held until the acknowledge is seen or a cancel, no new request while the acknowledge is seen high, request dropped after the acknowledge.
+   * - ``hmb_tap_cdc_sva``
+     - Acknowledge raised only while the request is seen, held while it is seen and dropped after it falls, answer stable while the acknowledge is up, a request taken only once armed.
+   * - ``hmb_tap_cdc_sva``
+     - TAP register bus request held until ``ack`` with its fields, dropped after ``ack``, no bus request while the acknowledge is up.

@@ -32,12 +32,18 @@
 #define HMB_RRF_CMD_OFFSET     0x184u
 #define HMB_RRF_DATA_OFFSET(i) (0x190u + 4u * (unsigned)(i))
 #define HMB_RRF_FLAGS_OFFSET   0x1A0u
+#define HMB_FLOG_CTRL_OFFSET   0x1B0u
+#define HMB_FLOG_STATUS_OFFSET 0x1B4u
+#define HMB_FLOG_PTR_OFFSET    0x1B8u
+#define HMB_FLOG_DATA_OFFSET(w) (0x1C0u + 4u * (unsigned)(w))
+#define HMB_FUSE_STATUS_OFFSET 0x1E0u
 
 /* register array sizes */
 #define HMB_ENABLE_COUNT       8u
 #define HMB_MEM_STATUS_COUNT   32u
 #define HMB_UC_ELEMS           16u
 #define HMB_RRF_DATA_COUNT     4u
+#define HMB_FLOG_DATA_COUNT    7u
 
 /* =============================================================================
  * ID and CONFIG
@@ -182,5 +188,76 @@
 /* fresh flag of spare s */
 #define HMB_RRF_FLAGS_FRESH(s) (1u << (unsigned)(s))
 #define HMB_RRF_FLAGS_MASK     0xFFu
+
+/* =============================================================================
+ * Fail log
+ * =============================================================================
+ */
+#define HMB_FLOG_CTRL_STOP_N_MASK     0xFFu
+#define HMB_FLOG_STOP_N_MAX           96u
+
+#define HMB_FLOG_STATUS_COUNT_SHIFT   0u
+#define HMB_FLOG_STATUS_COUNT_MASK    (0xFFu << HMB_FLOG_STATUS_COUNT_SHIFT)
+#define HMB_FLOG_STATUS_DROPPED_SHIFT 16u
+#define HMB_FLOG_STATUS_DROPPED_MASK  (0xFFFFu << HMB_FLOG_STATUS_DROPPED_SHIFT)
+
+#define HMB_FLOG_PTR_MASK             0x7Fu
+#define HMB_FLOG_DEPTH                128u
+
+/* FLOG_DATA[0] */
+#define HMB_FLOG_COLLAR_SHIFT         0u
+#define HMB_FLOG_COLLAR_MASK          (0xFFu << HMB_FLOG_COLLAR_SHIFT)
+#define HMB_FLOG_ELEM_SHIFT           8u
+#define HMB_FLOG_ELEM_MASK            (0xFu << HMB_FLOG_ELEM_SHIFT)
+#define HMB_FLOG_OP_SHIFT             12u
+#define HMB_FLOG_OP_MASK              (0x7u << HMB_FLOG_OP_SHIFT)
+#define HMB_FLOG_LOOP_SHIFT           16u
+#define HMB_FLOG_LOOP_MASK            (0xFFu << HMB_FLOG_LOOP_SHIFT)
+
+/* FLOG_DATA[1] */
+#define HMB_FLOG_ROW_SHIFT            0u
+#define HMB_FLOG_ROW_MASK             (0x3FFFu << HMB_FLOG_ROW_SHIFT)
+#define HMB_FLOG_COL_SHIFT            16u
+#define HMB_FLOG_COL_MASK             (0xFu << HMB_FLOG_COL_SHIFT)
+
+/* FLOG_DATA[2 + k] holds fail bits 32k to 32k + 31, FLOG_DATA[6] bits 128 to 143 */
+#define HMB_FLOG_BITS_WORD(b)         (2u + ((unsigned)(b) >> 5))
+#define HMB_FLOG_BITS_SHIFT(b)        ((unsigned)(b) & 31u)
+#define HMB_FLOG_LAST_MASK            0xFFFFu
+
+/* =============================================================================
+ * Fuses
+ * =============================================================================
+ */
+#define HMB_FUSE_STATUS_NEXT_SHIFT    0u
+#define HMB_FUSE_STATUS_NEXT_MASK     (0x3FFu << HMB_FUSE_STATUS_NEXT_SHIFT)
+#define HMB_FUSE_STATUS_BAD_SHIFT     16u
+#define HMB_FUSE_STATUS_BAD_MASK      (0x3FFu << HMB_FUSE_STATUS_BAD_SHIFT)
+#define HMB_FUSE_RECORDS              256u
+
+/* =============================================================================
+ * TAP instructions and the REG_ACCESS data register
+ * =============================================================================
+ */
+#define HMB_TAP_IR_LEN                4u
+#define HMB_TAP_IR_CAPTURE            0x5u
+#define HMB_TAP_IR_IDCODE             0x1u
+#define HMB_TAP_IR_REG_ACCESS         0x4u
+#define HMB_TAP_IR_BYPASS             0xFu
+
+#define HMB_TAP_IDCODE                0x1484D001u
+
+/* 46 bits, shifted in LSB first */
+#define HMB_TAP_REG_LEN               46u
+#define HMB_TAP_REG_DATA_SHIFT        0u
+#define HMB_TAP_REG_DATA_MASK         0xFFFFFFFFull
+#define HMB_TAP_REG_ADDR_SHIFT        32u
+#define HMB_TAP_REG_ADDR_MASK         (0xFFFull << HMB_TAP_REG_ADDR_SHIFT)
+#define HMB_TAP_REG_WRITE             (1ull << 44)
+#define HMB_TAP_REG_START             (1ull << 45)
+
+/* captured fields */
+#define HMB_TAP_REG_READY             (1ull << 32)
+#define HMB_TAP_REG_ERROR             (1ull << 33)
 
 #endif /* HMB_REGS_H */

@@ -29,11 +29,6 @@ module hmb_csr
     output logic irq
 );
 
-  // fail log registers not yet decoded
-  assign diag.stop_n   = '0;
-  assign diag.rd_req   = 1'b0;
-  assign diag.rd_entry = '0;
-
   // ===========================================================================
   // Geometry
   // ===========================================================================
@@ -47,6 +42,8 @@ module hmb_csr
   localparam int unsigned TAG_COUNT_W = $clog2(NUM_SLOTS + 1);
   localparam int unsigned RRF_OP_W = 8;
   localparam int unsigned ENTRY_W = 5;
+  localparam int unsigned FUSE_BAD = 16;
+  localparam int unsigned FLOG_DROPPED = 16;
 
   // CONFIG fields
   localparam int unsigned CFG_COLLARS = 0;
@@ -89,6 +86,11 @@ module hmb_csr
   localparam logic [INDEX_W-1:0] IDX_RRF_ADDR = REG_RRF_ADDR[REG_AW-1:2];
   localparam logic [INDEX_W-1:0] IDX_RRF_CMD = REG_RRF_CMD[REG_AW-1:2];
   localparam logic [INDEX_W-1:0] IDX_RRF_FLAGS = REG_RRF_FLAGS[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_FLOG_CTRL = REG_FLOG_CTRL[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_FLOG_STATUS = REG_FLOG_STATUS[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_FLOG_PTR = REG_FLOG_PTR[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_FUSE_STATUS = REG_FUSE_STATUS[REG_AW-1:2];
+  localparam logic [INDEX_W-1:0] IDX_FLOG_DATA_LAST = REG_FLOG_DATA0[REG_AW-1:2] + INDEX_W'(FLOG_WORDS - 1);
 
   // ===========================================================================
   // Types
@@ -115,7 +117,12 @@ module hmb_csr
     SEL_RRF_ADDR,
     SEL_RRF_CMD,
     SEL_RRF_DATA,
-    SEL_RRF_FLAGS
+    SEL_RRF_FLAGS,
+    SEL_FLOG_CTRL,
+    SEL_FLOG_STATUS,
+    SEL_FLOG_PTR,
+    SEL_FLOG_DATA,
+    SEL_FUSE_STATUS
   } reg_sel_e;
 
   typedef enum logic [1:0] {
@@ -131,28 +138,35 @@ module hmb_csr
   // ===========================================================================
   function automatic reg_sel_e decode(input logic [INDEX_W-1:0] index);
     case (index)
-      IDX_ID:         return SEL_ID;
-      IDX_CONFIG:     return SEL_CONFIG;
-      IDX_CMD:        return SEL_CMD;
-      IDX_CTRL:       return SEL_CTRL;
-      IDX_STATUS:     return SEL_STATUS;
-      IDX_ERROR:      return SEL_ERROR;
-      IDX_IRQ:        return SEL_IRQ;
-      IDX_BUDGET:     return SEL_BUDGET;
-      IDX_CNT_PASS:   return SEL_CNT_PASS;
-      IDX_CNT_FAIL:   return SEL_CNT_FAIL;
-      IDX_CNT_REPAIR: return SEL_CNT_REPAIR;
-      IDX_CNT_IRREP:  return SEL_CNT_IRREP;
-      IDX_CNT_TAGERR: return SEL_CNT_TAGERR;
-      IDX_RUN_CYCLES: return SEL_RUN_CYCLES;
-      IDX_RRF_ADDR:   return SEL_RRF_ADDR;
-      IDX_RRF_CMD:    return SEL_RRF_CMD;
-      IDX_RRF_FLAGS:  return SEL_RRF_FLAGS;
+      IDX_ID:          return SEL_ID;
+      IDX_CONFIG:      return SEL_CONFIG;
+      IDX_CMD:         return SEL_CMD;
+      IDX_CTRL:        return SEL_CTRL;
+      IDX_STATUS:      return SEL_STATUS;
+      IDX_ERROR:       return SEL_ERROR;
+      IDX_IRQ:         return SEL_IRQ;
+      IDX_BUDGET:      return SEL_BUDGET;
+      IDX_CNT_PASS:    return SEL_CNT_PASS;
+      IDX_CNT_FAIL:    return SEL_CNT_FAIL;
+      IDX_CNT_REPAIR:  return SEL_CNT_REPAIR;
+      IDX_CNT_IRREP:   return SEL_CNT_IRREP;
+      IDX_CNT_TAGERR:  return SEL_CNT_TAGERR;
+      IDX_RUN_CYCLES:  return SEL_RUN_CYCLES;
+      IDX_RRF_ADDR:    return SEL_RRF_ADDR;
+      IDX_RRF_CMD:     return SEL_RRF_CMD;
+      IDX_RRF_FLAGS:   return SEL_RRF_FLAGS;
+      IDX_FLOG_CTRL:   return SEL_FLOG_CTRL;
+      IDX_FLOG_STATUS: return SEL_FLOG_STATUS;
+      IDX_FLOG_PTR:    return SEL_FLOG_PTR;
+      IDX_FUSE_STATUS: return SEL_FUSE_STATUS;
       default: begin
         if (index[INDEX_W-1:3] == REG_ENABLE0[REG_AW-1:5]) return SEL_ENABLE;
         if (index[INDEX_W-1:5] == REG_MEM_STATUS0[REG_AW-1:7]) return SEL_MEM_STATUS;
         if (index[INDEX_W-1:5] == REG_UCODE0[REG_AW-1:7]) return SEL_UC;
         if (index[INDEX_W-1:2] == REG_RRF_DATA0[REG_AW-1:4]) return SEL_RRF_DATA;
+        if (index[INDEX_W-1:3] == REG_FLOG_DATA0[REG_AW-1:5] && index <= IDX_FLOG_DATA_LAST) begin
+          return SEL_FLOG_DATA;
+        end
         return SEL_NONE;
       end
     endcase
@@ -171,13 +185,15 @@ module hmb_csr
   // ===========================================================================
   // Each slave keeps req high in the cycle of its ack, so a slave is never
   // taken while its ack is out. APB wins a tie and the TAP is taken in the
-  // following cycle.
+  // following cycle. Nothing is taken while a fail log read is out.
   logic                   apb_ack_q;
   logic                   tap_ack_q;
   logic                   apb_take;
   logic                   tap_take;
   logic                   take;
   logic                   rrf_busy;
+  logic                   cmd_wait_q;
+  logic                   flog_wait;
   logic                   req_write;
   logic     [ REG_AW-1:0] req_addr;
   logic     [ WORD_W-1:0] req_wdata;
@@ -188,21 +204,35 @@ module hmb_csr
   logic                   apb_hold;
   logic                   tap_hold;
 
-  // RRF_ADDR up to RRF_FLAGS wait while an RRF_CMD access runs
-  assign apb_hold  = rrf_busy & (apb.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]);
-  assign tap_hold  = rrf_busy & (tap.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]);
+  // RRF_ADDR up to RRF_FLAGS wait while an RRF_CMD access runs. CMD waits
+  // while an earlier command is still on its way to the scheduler, which
+  // keeps run.cmd_valid a single-cycle pulse.
+  logic                   cmd_valid_q;
+  logic                   cmd_open;
+  logic                   apb_rrf_range;
+  logic                   tap_rrf_range;
+  logic                   apb_cmd;
+  logic                   tap_cmd;
 
-  assign apb_take  = apb.req & ~apb_ack_q & ~apb_hold;
-  assign tap_take  = tap.req & ~tap_ack_q & ~tap_hold & ~apb_take;
-  assign take      = apb_take | tap_take;
+  assign apb_rrf_range = (apb.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]) & (apb.addr[5:4] != 2'b11);
+  assign tap_rrf_range = (tap.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]) & (tap.addr[5:4] != 2'b11);
+  assign cmd_open = cmd_wait_q | cmd_valid_q;
+  assign apb_cmd = apb.addr[REG_AW-1:2] == IDX_CMD;
+  assign tap_cmd = tap.addr[REG_AW-1:2] == IDX_CMD;
+  assign apb_hold = (rrf_busy & apb_rrf_range) | (cmd_open & apb_cmd);
+  assign tap_hold = (rrf_busy & tap_rrf_range) | (cmd_open & tap_cmd);
+
+  assign apb_take = apb.req & ~apb_ack_q & ~apb_hold & ~flog_wait;
+  assign tap_take = tap.req & ~tap_ack_q & ~tap_hold & ~apb_take & ~flog_wait;
+  assign take = apb_take | tap_take;
 
   assign req_write = apb_take ? apb.write : tap.write;
-  assign req_addr  = apb_take ? apb.addr : tap.addr;
+  assign req_addr = apb_take ? apb.addr : tap.addr;
   assign req_wdata = apb_take ? apb.wdata : tap.wdata;
   assign req_wstrb = apb_take ? apb.wstrb : tap.wstrb;
-  assign req_mask  = strobe_mask(req_wstrb);
+  assign req_mask = strobe_mask(req_wstrb);
   assign req_entry = req_addr[2+:ENTRY_W];
-  assign req_sel   = decode(req_addr[REG_AW-1:2]);
+  assign req_sel = decode(req_addr[REG_AW-1:2]);
 
   // ===========================================================================
   // Register state
@@ -213,7 +243,6 @@ module hmb_csr
   logic                                         irq_done_q;
   logic         [   BUDGET_W-1:0]               budget_q;
   logic         [MAX_COLLARS-1:0]               enable_q;
-  logic                                         cmd_valid_q;
   opcode_e                                      cmd_q;
   logic         [  NUM_SLOTS-1:0]               tag_err_q;
   logic         [      CNT_W-1:0]               cnt_tagerr_q;
@@ -223,6 +252,16 @@ module hmb_csr
   spare_array_t                                 spare_q;
   rrf_state_e                                   rrf_state_q;
   logic                                         rrf_we_q;
+  logic         [ FLOG_CNT_W-1:0]               flog_stop_n;
+  logic         [ FLOG_CNT_W-1:0]               flog_count;
+  logic         [      CNT_W-1:0]               flog_dropped;
+  logic         [    FLOG_AW-1:0]               flog_ptr;
+  logic                                         flog_read;
+  logic                                         flog_fetch;
+  logic                                         flog_held;
+  logic                                         flog_done;
+  logic                                         flog_done_tap;
+  logic         [     WORD_W-1:0]               flog_word;
 
   // ===========================================================================
   // Read decode and access rules
@@ -334,18 +373,83 @@ module hmb_csr
       SEL_RRF_FLAGS: begin
         rd_data[NUM_SPARES-1:0] = fresh;
       end
+      SEL_FLOG_CTRL: begin
+        rd_data[FLOG_CNT_W-1:0] = flog_stop_n;
+        idle_only               = 1'b1;
+      end
+      SEL_FLOG_STATUS: begin
+        rd_data[FLOG_CNT_W-1:0]      = flog_count;
+        rd_data[FLOG_DROPPED+:CNT_W] = flog_dropped;
+        read_only                    = 1'b1;
+      end
+      SEL_FLOG_PTR: begin
+        rd_data[FLOG_AW-1:0] = flog_ptr;
+      end
+      SEL_FLOG_DATA: begin
+        read_only = 1'b1;
+      end
+      SEL_FUSE_STATUS: begin
+        if (FUSE_EN) begin
+          rd_data[FUSE_CNT_W-1:0]       = fuse.next_rec;
+          rd_data[FUSE_BAD+:FUSE_CNT_W] = fuse.bad_recs;
+        end
+        read_only = 1'b1;
+      end
       default: begin
         rd_data = '0;
       end
     endcase
   end
 
-  assign req_err  = (req_sel == SEL_NONE) | (req_write & (read_only | (idle_only & run.busy)));
+  // Idle-only writes are also refused while a command waits for the
+  // sequencer tables and in the cycle it goes to the scheduler, before BUSY
+  // can show it.
+  logic idle_block;
+  logic flog_refused;
+
+  assign idle_block = run.busy | cmd_open;
+  assign flog_refused = (req_sel == SEL_FLOG_DATA) & run.busy & ~run.stopped;
+  assign req_err      = (req_sel == SEL_NONE) | flog_refused
+      | (req_write & (read_only | (idle_only & idle_block)));
   assign write_en = take & req_write & ~req_err;
+
+  // ===========================================================================
+  // Fail log registers
+  // ===========================================================================
+  // An entry at or above COUNT reads as zero without a log read.
+  assign flog_read = take & ~req_write & ~req_err & (req_sel == SEL_FLOG_DATA);
+  assign flog_fetch = flog_read & flog_held;
+
+  hmb_csr_flog #(
+      .FAIL_LOG_EN(FAIL_LOG_EN)
+  ) u_flog (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ctrl_write(write_en & (req_sel == SEL_FLOG_CTRL) & req_wstrb[0]),
+      .ptr_write (write_en & (req_sel == SEL_FLOG_PTR) & req_wstrb[0]),
+      .wdata     (req_wdata[FLOG_CNT_W-1:0]),
+      .read      (flog_read),
+      .fetch     (flog_fetch),
+      .fetch_tap (tap_take),
+      .word      (req_addr[2+:3]),
+      .diag      (diag),
+      .stop_n    (flog_stop_n),
+      .count     (flog_count),
+      .dropped   (flog_dropped),
+      .ptr       (flog_ptr),
+      .held      (flog_held),
+      .waiting   (flog_wait),
+      .done      (flog_done),
+      .done_tap  (flog_done_tap),
+      .done_word (flog_word)
+  );
 
   // ===========================================================================
   // Answer
   // ===========================================================================
+  // A fail log read is answered in the cycle after the log returns the
+  // entry, every other request in the cycle after it is taken. Refused
+  // requests and writes return zero.
   logic [WORD_W-1:0] rdata_q;
   logic              err_q;
 
@@ -356,11 +460,14 @@ module hmb_csr
       rdata_q   <= '0;
       err_q     <= 1'b0;
     end else begin
-      apb_ack_q <= apb_take;
-      tap_ack_q <= tap_take;
+      apb_ack_q <= (apb_take & ~flog_fetch) | (flog_done & ~flog_done_tap);
+      tap_ack_q <= (tap_take & ~flog_fetch) | (flog_done & flog_done_tap);
       if (take) begin
-        rdata_q <= req_write ? '0 : rd_data;
+        rdata_q <= (req_write | req_err) ? '0 : rd_data;
         err_q   <= req_err;
+      end else if (flog_done) begin
+        rdata_q <= flog_word;
+        err_q   <= 1'b0;
       end
     end
   end
@@ -413,13 +520,34 @@ module hmb_csr
   // ===========================================================================
   // Command
   // ===========================================================================
+  // A command goes to the scheduler only while the sequencer tables reflect
+  // every microcode write, so a microcode write from one port followed at
+  // once by a command from the other never starts on stale tables.
+  logic    cmd_write;
+  logic    cmd_send;
+  opcode_e cmd_opcode;
+  logic    cmd_refused;
+  logic    cmd_refused_q;
+
+  assign cmd_write = write_en & (req_sel == SEL_CMD) & req_wstrb[0];
+  assign cmd_send = (cmd_write | cmd_wait_q) & uc.ready;
+
+  // A test command is refused while the microcode breaks the zero-length
+  // pause rule, because the sequencer cannot run it without gaps.
+  assign cmd_opcode = cmd_wait_q ? cmd_q : opcode_e'(req_wdata[3:0]);
+  assign cmd_refused = ~uc.program_ok & (cmd_opcode inside {OPC_TEST, OPC_REPAIR, OPC_DIAG});
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd_valid_q <= 1'b0;
-      cmd_q       <= OPC_NONE;
+      cmd_valid_q   <= 1'b0;
+      cmd_refused_q <= 1'b0;
+      cmd_wait_q    <= 1'b0;
+      cmd_q         <= OPC_NONE;
     end else begin
-      cmd_valid_q <= write_en & (req_sel == SEL_CMD) & req_wstrb[0];
-      if (write_en && req_sel == SEL_CMD && req_wstrb[0]) begin
+      cmd_valid_q   <= cmd_send & ~cmd_refused;
+      cmd_refused_q <= cmd_send & cmd_refused;
+      cmd_wait_q    <= (cmd_write | cmd_wait_q) & ~uc.ready;
+      if (cmd_write) begin
         cmd_q <= opcode_e'(req_wdata[3:0]);
       end
     end
@@ -443,10 +571,11 @@ module hmb_csr
 
   always_comb begin
     error_set             = '0;
-    error_set[ERR_CMD]    = run.cmd_err;
+    error_set[ERR_CMD]    = run.cmd_err | cmd_refused_q;
     error_set[ERR_WEIGHT] = run.weight_skip;
     error_set[ERR_TAG]    = |tag_err_q;
     error_set[ERR_LOAD]   = load_fail;
+    error_set[ERR_FUSE]   = FUSE_EN & fuse.err;
   end
 
   assign error_write = write_en & (req_sel == SEL_ERROR);
@@ -590,5 +719,11 @@ module hmb_csr
   // word offset bits of the byte address
   logic unused_addr;
   assign unused_addr = ^req_addr[1:0];
+
+  // fuse status is not read without the fuse controller
+  if (!FUSE_EN) begin : g_no_fuse
+    logic unused_fuse;
+    assign unused_fuse = ^{fuse.next_rec, fuse.bad_recs};
+  end
 
 endmodule

@@ -17,6 +17,8 @@ module hmb_csr_sva
 
     // controller
     input logic                        cmd_valid,
+    input logic                        cmd_wait,
+    input logic                        uc_ready,
     input logic                        busy,
     input logic      [MAX_COLLARS-1:0] enable,
     input logic                        uc_we,
@@ -26,7 +28,12 @@ module hmb_csr_sva
     input rrf_word_t                   rrf_wdata,
     input logic                        rrf_gnt,
     input logic                        rrf_rvalid,
-    input logic                        rrf_busy
+    input logic                        rrf_busy,
+
+    // fail log reads
+    input logic flog_wait,
+    input logic flog_rd_req,
+    input logic flog_rd_valid
 );
 
   localparam int unsigned ABSENT = MAX_COLLARS - NUM_COLLARS;
@@ -60,7 +67,14 @@ module hmb_csr_sva
   assert property (cmd_valid |=> !cmd_valid);
 
   a_uc_idle :
-  assert property (uc_we |-> !busy);
+  assert property (uc_we |-> !busy && !cmd_wait && !cmd_valid);
+
+  // a command reaches the scheduler only on current sequencer tables
+  a_cmd_ready :
+  assert property (cmd_valid |-> $past(uc_ready));
+
+  a_cmd_wait_not_valid :
+  assert property (!(cmd_wait && cmd_valid));
 
   a_enable_range :
   assert property ((enable & ~COLLAR_MASK) == '0);
@@ -74,24 +88,45 @@ module hmb_csr_sva
   a_rrf_rvalid_expected :
   assert property (rrf_rvalid |-> rrf_busy && !rrf_req);
 
+  // ===========================================================================
+  // Fail log reads
+  // ===========================================================================
+  // one read out at a time, and no answer on either bus until it returns
+  a_flog_req_waits :
+  assert property (flog_rd_req |-> flog_wait);
+
+  a_flog_valid_expected :
+  assert property (flog_rd_valid |-> flog_wait);
+
+  a_flog_no_ack :
+  assert property (flog_wait |-> !apb_ack && !tap_ack);
+
+  a_flog_answered :
+  assert property (flog_wait && flog_rd_valid |=> apb_ack || tap_ack);
+
 endmodule
 
 bind hmb_csr hmb_csr_sva u_csr_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .apb_req   (apb.req),
-    .apb_ack   (apb.ack),
-    .tap_req   (tap.req),
-    .tap_ack   (tap.ack),
-    .cmd_valid (run.cmd_valid),
-    .busy      (run.busy),
-    .enable    (run.enable),
-    .uc_we     (uc.we),
-    .rrf_req   (rrf.req),
-    .rrf_we    (rrf.we),
-    .rrf_addr  (rrf.addr),
-    .rrf_wdata (rrf.wdata),
-    .rrf_gnt   (rrf.gnt),
-    .rrf_rvalid(rrf.rvalid),
-    .rrf_busy  (rrf_busy)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .apb_req      (apb.req),
+    .apb_ack      (apb.ack),
+    .tap_req      (tap.req),
+    .tap_ack      (tap.ack),
+    .cmd_valid    (run.cmd_valid),
+    .cmd_wait     (cmd_wait_q),
+    .uc_ready     (uc.ready),
+    .busy         (run.busy),
+    .enable       (run.enable),
+    .uc_we        (uc.we),
+    .rrf_req      (rrf.req),
+    .rrf_we       (rrf.we),
+    .rrf_addr     (rrf.addr),
+    .rrf_wdata    (rrf.wdata),
+    .rrf_gnt      (rrf.gnt),
+    .rrf_rvalid   (rrf.rvalid),
+    .rrf_busy     (rrf_busy),
+    .flog_wait    (flog_wait),
+    .flog_rd_req  (diag.rd_req),
+    .flog_rd_valid(diag.rd_valid)
 );

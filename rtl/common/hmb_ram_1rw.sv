@@ -15,18 +15,73 @@ module hmb_ram_1rw #(
     output logic [ WIDTH-1:0] rdata
 );
 
+  // Users sample rdata only in the cycle after a read, because a macro's read
+  // data goes unknown after a cycle without a read.
+`ifdef HMB_RAM_MACROS
+  localparam bit MACRO = (WIDTH * DEPTH) > 4096;
+`else
+  localparam bit MACRO = 1'b0;
+`endif
+
+`ifdef HMB_RAM_MACROS
+  // ===========================================================================
+  // ASAP7 macro tiles
+  // ===========================================================================
+  // The macro read register also loads on a write, so rdata is valid only
+  // after a read, as with the array below.
+  if (MACRO) begin : g_macro
+    localparam int unsigned TILE_W = (DEPTH <= 128) ? 64 : 34;
+    localparam int unsigned TILE_AW = (DEPTH <= 128) ? 7 : 8;
+    localparam int unsigned TILES = (WIDTH + TILE_W - 1) / TILE_W;
+
+    logic [TILES*TILE_W-1:0] tile_wdata;
+    logic [TILES*TILE_W-1:0] tile_rdata;
+    logic [     TILE_AW-1:0] tile_addr;
+
+    assign tile_wdata = (TILES * TILE_W)'(wdata);
+    assign tile_addr  = TILE_AW'(addr);
+    assign rdata      = tile_rdata[WIDTH-1:0];
+
+    for (genvar t = 0; t < TILES; t++) begin : g_tile
+      if (DEPTH <= 128) begin : g_128x64
+        fakeram7_128x64 u_macro (
+            .clk    (clk),
+            .ce_in  (en),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (tile_wdata[t*TILE_W+:TILE_W]),
+            .rd_out (tile_rdata[t*TILE_W+:TILE_W])
+        );
+      end else if (DEPTH <= 256) begin : g_256x34
+        fakeram7_256x34 u_macro (
+            .clk    (clk),
+            .ce_in  (en),
+            .we_in  (we),
+            .addr_in(tile_addr),
+            .wd_in  (tile_wdata[t*TILE_W+:TILE_W]),
+            .rd_out (tile_rdata[t*TILE_W+:TILE_W])
+        );
+      end else begin : g_unsupported
+        $error("hmb_ram_1rw: no macro for a depth of %0d", DEPTH);
+      end
+    end
+  end
+`endif
+
   // ===========================================================================
   // Behavioural array
   // ===========================================================================
   // No reset: the content and the read register start unknown, as in the macro.
-  logic [WIDTH-1:0] mem[DEPTH];
+  if (!MACRO) begin : g_array
+    logic [WIDTH-1:0] mem[DEPTH];
 
-  always_ff @(posedge clk) begin
-    if (en) begin
-      if (we) begin
-        mem[addr] <= wdata;
-      end else begin
-        rdata <= mem[addr];
+    always_ff @(posedge clk) begin
+      if (en) begin
+        if (we) begin
+          mem[addr] <= wdata;
+        end else begin
+          rdata <= mem[addr];
+        end
       end
     end
   end

@@ -1,0 +1,121 @@
+// =============================================================================
+// hmb_tap_cdc_sva.sv : TAP crossing handshake checks
+// =============================================================================
+
+module hmb_tap_cdc_sva
+  import hmb_pkg::*;
+(
+    // tck side
+    input logic              tck,
+    input logic              tap_rst_n,
+    input logic              cancel,
+    input logic              start,
+    input logic              req_tck,
+    input logic              ack_tck,
+    input logic              write_tck,
+    input logic [REG_AW-1:0] addr_tck,
+    input logic [      31:0] wdata_tck,
+
+    // clk side
+    input logic              clk,
+    input logic              rst_n,
+    input logic              req_clk,
+    input logic              ack_clk,
+    input logic              armed,
+    input logic              accept,
+    input logic [      31:0] answer_rdata,
+    input logic              answer_err,
+    input logic              bus_req,
+    input logic              bus_write,
+    input logic [REG_AW-1:0] bus_addr,
+    input logic [      31:0] bus_wdata,
+    input logic [       3:0] bus_wstrb,
+    input logic              bus_ack
+);
+
+  // ===========================================================================
+  // tck side: request
+  // ===========================================================================
+  // request and its fields held until the acknowledge is seen or a cancel
+  a_req_held :
+  assert property (@(posedge tck) disable iff (!tap_rst_n)
+      req_tck && !ack_tck && !cancel |=> req_tck && $stable(
+      {write_tck, addr_tck, wdata_tck}
+  ));
+
+  // a new request waits for the acknowledge of the last one to fall
+  a_req_after_ack_low :
+  assert property (@(posedge tck) disable iff (!tap_rst_n) !req_tck && ack_tck |=> !req_tck);
+
+  a_start_idle :
+  assert property (@(posedge tck) disable iff (!tap_rst_n) start |-> !req_tck && !ack_tck);
+
+  a_req_drop :
+  assert property (@(posedge tck) disable iff (!tap_rst_n) req_tck && ack_tck |=> !req_tck);
+
+  // ===========================================================================
+  // clk side: acknowledge
+  // ===========================================================================
+  // acknowledge only to a request
+  a_ack_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) !ack_clk ##1 ack_clk |-> $past(req_clk));
+
+  a_ack_held :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_clk && req_clk |=> ack_clk);
+
+  a_ack_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_clk && !req_clk |=> !ack_clk);
+
+  a_answer_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_clk ##1 ack_clk |-> $stable(
+      {answer_rdata, answer_err}
+  ));
+
+  a_accept_armed :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> armed && req_clk && !ack_clk);
+
+  // ===========================================================================
+  // clk side: register bus master
+  // ===========================================================================
+  a_bus_held :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_req && !bus_ack |=> bus_req && $stable(
+      {bus_write, bus_addr, bus_wdata, bus_wstrb}
+  ));
+
+  a_bus_ack_req :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_ack |-> bus_req);
+
+  a_bus_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) bus_ack |=> !bus_req);
+
+  // one access in flight: no bus request while the acknowledge is up
+  a_bus_one :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_clk |-> !bus_req);
+
+endmodule
+
+bind hmb_tap_cdc hmb_tap_cdc_sva u_tap_cdc_sva (
+    .tck         (tck),
+    .tap_rst_n   (tap_rst_n),
+    .cancel      (cancel),
+    .start       (start),
+    .req_tck     (req_tck_q),
+    .ack_tck     (ack_tck),
+    .write_tck   (write_tck_q),
+    .addr_tck    (addr_tck_q),
+    .wdata_tck   (wdata_tck_q),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .req_clk     (req_clk),
+    .ack_clk     (ack_clk),
+    .armed       (armed_q),
+    .accept      (accept),
+    .answer_rdata(answer_rdata_q),
+    .answer_err  (answer_err_q),
+    .bus_req     (regs.req),
+    .bus_write   (regs.write),
+    .bus_addr    (regs.addr),
+    .bus_wdata   (regs.wdata),
+    .bus_wstrb   (regs.wstrb),
+    .bus_ack     (regs.ack)
+);
