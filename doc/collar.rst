@@ -12,9 +12,9 @@ The test bus (``hmb_tbus``) carries the eight slot lanes from the controller to
 the collars and merges the fail words on the way back. Both run in the ``clk``
 domain and neither ever stalls.
 
-The command path from a slot lane to the SRAM port has ``4 + d`` register
+The command path from a slot lane to the SRAM port has ``3 + d`` register
 stages, where ``d`` is the collar's distance from the descriptor. Two of them
-are in the collar and ``2 + d`` in the test bus.
+are in the collar and ``1 + d`` in the test bus.
 
 2. Collar
 =========
@@ -165,8 +165,9 @@ The collar state is listed below. All of it is cleared by ``rst_n``.
 3.1 Structure
 -------------
 
-The test bus is a two-level registered tree. The stages of the command path
-are listed below.
+The test bus is a two-level registered tree. The slot lanes enter the
+branch stages directly from the sequencer's output registers. The stages of
+the command path are listed below.
 
 .. list-table:: Command path stages
    :header-rows: 1
@@ -174,9 +175,6 @@ are listed below.
    * - Stage
      - Count
      - Lanes
-   * - Root register
-     - 1
-     - All slots
    * - Branch stages of leaf ``l``
      - ``branch_stages(l)``
      - All slots
@@ -209,10 +207,21 @@ way back, so it outlives the command-side selection by the round trip.
 
 Each collar's fail word goes back through its last-hop stages to the leaf.
 The leaf ORs, for each lane, the words of the collars whose return lane it is,
-registers the result and sends it through the branch stages. The root ORs the
-leaves per lane into a register that drives the controller. The OR needs no
-arbitration because one collar follows a lane at a time, and a collar that is
-not selected contributes nothing.
+registers the result and sends it through the branch stages. The root ORs
+the leaves per lane in two registered levels, first groups of four leaves and
+then the groups, and the second register drives the controller. The OR needs
+no arbitration because one collar follows a lane at a time, and a collar that
+is not selected contributes nothing.
+
+3.4 Reset
+---------
+
+Of the test bus registers, only the control bits are reset, which are the
+command kind and the valid and last bits of a fail word. The other bits hold
+whatever was last shifted in, and every reader qualifies them. A leaf
+starts and ends following a lane on the command kind, and a collar's command
+is IDLE until the kind says otherwise. The fail merges at the leaf and at the root take a
+word only when its valid or last bit is set.
 
 4. Latency
 ==========
@@ -228,17 +237,17 @@ driven on the slot lane.
      - Cycles
      - Limit case (``d`` = 6, ``read_lat`` = 3)
    * - Slot lane to collar input
-     - ``2 + d``
-     - 8
+     - ``1 + d``
+     - 7
    * - Slot lane to SRAM port
-     - ``4 + d``
-     - 10
+     - ``3 + d``
+     - 9
    * - SRAM port to fail word at the collar
      - ``read_lat + 1``
      - 4
    * - Collar fail word to slot fail lane
-     - ``d + 2``
-     - 8
+     - ``d + 3``
+     - 9
    * - Slot lane to slot fail lane
      - ``2 * d + read_lat + 7``
      - 22
@@ -272,7 +281,7 @@ below.
    * - ``hmb_tbus_sva``
      - A collar is selected by at most one lane, and not while its previous END is still returning.
    * - ``hmb_tbus_sva``
-     - Every non-IDLE command at a collar equals a lane command ``2 + d`` cycles earlier.
+     - Every non-IDLE command at a collar equals a lane command ``1 + d`` cycles earlier, and while the collar follows a lane, its command equals that lane's command ``1 + d`` cycles earlier.
    * - ``hmb_tbus_sva``
      - Fail words arrive only from collars with a return lane, and each lane has at most one such collar.
 
@@ -284,7 +293,9 @@ different geometries, read latencies 1 to 3 and 0 to 4 spares of each kind,
 each with a behavioural SRAM that has spare rows, spare IOs and stuck-at
 faults. A cycle model written from the interface specification predicts the
 SRAM port, the fail words, ``func_busy``, ``func_rdata`` and ``chain_so`` in
-every cycle. The tests are listed below.
+every cycle. The test bus benches start from a random register state
+(``+verilator+rand+reset+2``), and they compare the other fields of a command
+or fail word only when its control bits are set. The tests are listed below.
 
 .. list-table:: Collar and test bus tests
    :header-rows: 1
@@ -312,6 +323,8 @@ every cycle. The tests are listed below.
    * - ``test_random_traffic``
      - Random repairs, faults, sessions and functional traffic against the model.
    * - ``test_latency_per_distance``, ``test_leaf_sharing``
-     - Test bus command latency ``2 + d`` and fail return ``d + 2`` per collar, with several collars of one leaf on different lanes.
+     - Test bus command latency ``1 + d`` and fail return ``d + 3`` per collar, with several collars of one leaf on different lanes.
+   * - ``test_short_reset``
+     - One reset cycle from a random register state, then a session on every lane at once. No command other than IDLE and no fail word with valid or last set appears outside the sessions.
    * - ``test_round_trip``
-     - Test bus with the sixteen collars of the test build. SRAM port ``4 + d`` cycles after the lane, fail and END words ``2 * d + read_lat + 7`` cycles after it.
+     - Test bus with the sixteen collars of the test build. SRAM port ``3 + d`` cycles after the lane, fail and END words ``2 * d + read_lat + 7`` cycles after it.

@@ -5,19 +5,22 @@ Slot Scheduler
 1. Design
 =========
 
-``hmb_sched`` decodes the run commands, starts memories on the slots under the
+``hmb_sched`` decodes the commands, starts memories on the slots under the
 power budget, collects the RA2 reports into the memory status array and
-sequences the repair rounds, chain reloads and abort. It is made of four
-submodules and a control state machine.
+sequences the repair rounds, chain reloads, fuse commands, diagnosis stops and
+abort. It is made of five submodules and a control state machine.
 
 .. list-table:: Submodules
    :header-rows: 1
 
    * - Module
      - Function
+   * - ``hmb_sched_pick``
+     - Ascending walk over a memory mask, one memory per cycle. Used for the
+       start order and for the fresh-flag walk.
    * - ``hmb_sched_prep``
-     - Pending mask, pick of the next memory, descriptor check, RRF read of
-       the spare counts and a four-entry queue of memories ready to start.
+     - Descriptor check, RRF read of the spare counts and a four-entry queue
+       of memories ready to start.
    * - ``hmb_sched_slots``
      - Slot occupancy, power weight in use, start decision and the per-slot
        start registers.
@@ -25,16 +28,19 @@ submodules and a control state machine.
      - Status of every memory (4 bits each, in flops) and the four result
        counters.
    * - ``hmb_sched_ffs``
-     - Lowest set bit of a mask as a tree of two-input muxes, used for the
-       memory pick, the free slot and the fresh-flag walk.
+     - Lowest set bit of a mask as a tree of two-input muxes.
 
 2. Commands
 ===========
 
-A command is taken from ``run.cmd_valid`` in the cycle it is high. TEST,
-REPAIR and LOAD are accepted only while ``run.busy`` is low. ``run.busy``
-covers the command in progress and the power-on sequence (``load.busy`` high
-or ``load.rrf_ready`` low).
+2.1 Acceptance
+--------------
+
+A command is taken from ``run.cmd_valid`` in the cycle it is high. Every
+command except ABORT and RESUME is accepted only while ``run.busy`` is low.
+``run.busy`` covers the command in progress and the power-on sequence
+(``load.busy`` high or ``load.rrf_ready`` low). The handling of each opcode is
+given below.
 
 .. list-table:: Command handling
    :header-rows: 1
@@ -45,13 +51,27 @@ or ``load.rrf_ready`` low).
    * - TEST, REPAIR
      - Run starts.
      - ``cmd_err``.
+   * - DIAG
+     - Run starts with ``diag.arm``. ``cmd_err`` when ``FAIL_LOG_EN`` is 0.
+     - ``cmd_err``.
    * - LOAD
      - ``load.req``, then wait for ``load.done``.
      - ``cmd_err``.
+   * - FUSE_SENSE
+     - ``fuse.sense_start``, wait for ``fuse.done``, then ``load.req`` and
+       wait for ``load.done``. ``cmd_err`` when ``FUSE_EN`` is 0.
+     - ``cmd_err``.
+   * - FUSE_PROG
+     - ``fuse.prog_start``, then wait for ``fuse.done``. ``cmd_err`` when
+       ``FUSE_EN`` is 0.
+     - ``cmd_err``.
+   * - RESUME
+     - ``cmd_err``.
+     - ``diag.resume`` while ``run.stopped`` is high, ``cmd_err`` otherwise.
    * - ABORT
      - Ignored.
-     - Taken during a TEST or REPAIR run, ignored otherwise.
-   * - DIAG, FUSE_SENSE, FUSE_PROG, RESUME, others
+     - Section 5.
+   * - Others
      - ``cmd_err``.
      - ``cmd_err``.
 
@@ -59,7 +79,31 @@ or ``load.rrf_ready`` low).
 pulse in the first cycle with ``run.busy`` low. ``run.run_cycles`` is the
 number of cycles from the acceptance cycle to the ``done`` cycle. A refused
 command gives a one-cycle ``cmd_err`` pulse in the next cycle and changes
-nothing else. ``run.stopped`` is always low in this release.
+nothing else. ``load.req``, ``slot.abort``, ``diag.arm``, ``diag.resume``,
+``fuse.sense_start``, ``fuse.prog_start`` and ``fuse.abort`` are registered
+one-cycle pulses, high in the cycle after the acceptance or the event that
+causes them.
+
+2.2 Diagnosis
+-------------
+
+DIAG runs like TEST with mode MODE_DIAG, but a memory starts only while every
+slot is free, so the enabled memories run one at a time in ascending ID and
+always in slot 0. ``run.stopped`` follows ``diag.stopped`` while DIAG runs,
+except that it drops in the cycle after an accepted RESUME and stays low until
+``diag.stopped`` has been seen low. A RESUME is therefore taken once per
+stop. ABORT while the memory runs or is
+stopped is handled as in section 5, and the command ends without a walk.
+
+2.3 Fuse commands
+-----------------
+
+FUSE_SENSE and FUSE_PROG hand the work to the fuse controller and wait for
+``fuse.done``. FUSE_SENSE then reloads the chains and ends with
+``load.done``. An ABORT during FUSE_PROG gives ``fuse.abort`` and the command
+still ends with ``fuse.done``. An ABORT in the cycle of ``fuse.done`` is
+ignored. ``fuse.busy`` is not used, because the power-on sense is covered by
+``load.busy``.
 
 3. Scheduling
 =============
@@ -67,32 +111,79 @@ nothing else. ``run.stopped`` is always low in this release.
 3.1 Memory pick
 ---------------
 
-TEST and REPAIR clear every status to NOT_TESTED and the four counters in the
-acceptance cycle and load the pending mask with the enable bits. The pick
-stage takes the lowest pending memory each cycle. The check stage reads its
-descriptor and drops it as SKIPPED with a ``weight_skip`` pulse when its
-weight alone is above BUDGET. Otherwise it reads the memory's RRF word, and
-the spares left are the descriptor's spares minus the valid spares of the
-word (zero at least). The memory then enters the ready queue.
+TEST, REPAIR and DIAG clear every status to NOT_TESTED and the four counters
+in the acceptance cycle. The memories are taken from a pick stage that walks
+its mask in ascending order, one memory per cycle. The mask is split into
+groups of 16 bits. A group fetch stage takes the lowest group left, and the
+pick stage then takes the lowest bit of the current group, so no path crosses
+more than 16 bits or 16 groups in one cycle. The next group is fetched in the
+cycle the current group gives its last memory, so a group boundary costs no
+cycle.
+
+The check stage reads the picked memory's descriptor from the build table,
+and the descriptor travels with the memory to the slot registers. The check
+stage drops the memory as SKIPPED with a ``weight_skip`` pulse when its
+weight alone is above BUDGET. Otherwise
+it reads the memory's RRF word, and the spares left are the descriptor's
+spares minus the valid spares of the word (zero at least). The memory then
+enters the ready queue. A word that returns to an empty queue is the queue
+head in the same cycle.
 
 The slot stage starts the queue head when a slot is free and the weight in
 use plus the head's weight is at most BUDGET. It takes the lowest free slot
 and registers ``slot.start`` with ``mem``, ``desc``, ``mode``, ``rows_avail``
 and ``cols_avail``. The status becomes TESTING in the same cycle. Only the
 queue head can start, so memories start in ascending ID order and a later
-memory never passes a waiting one. The queue keeps up to four memories ahead
-of the head, so one memory can start per cycle while slots are free.
+memory never passes a waiting one. The queue and the reads in flight hold up
+to four memories, so one memory can start per cycle while slots are free.
 
 A slot stays occupied, and its weight in use, from its start until
 ``slot.released``. The per-slot outputs other than ``start`` hold their value
 until the next start on that slot.
 
-3.2 Latency
------------
+3.2 Preparation while idle
+--------------------------
 
-The first ``slot.start`` is high 6 cycles after the cycle in which TEST or
-REPAIR is accepted, when the RRF port is not held by a higher-priority
-requester. The stages are given below.
+While the scheduler is idle after the power-on sequence, the pick, check and
+read stages run on the ENABLE mask as if a run had started, except that no
+memory is skipped and none is started. The ready queue therefore holds the
+first enabled memories with their spare counts when the command arrives, and
+the queue head starts in the acceptance cycle. ENABLE, BUDGET and the RRF
+change only while idle. The preparation starts over from the current ENABLE
+mask when it is entered, in the first cycle in which ENABLE differs from the
+mask it was loaded with or BUDGET differs from its value one cycle earlier,
+and in every cycle of ``run.rrf_access``. During ``run.rrf_access`` the scheduler raises
+no new RRF request, so the register access is served before the next read.
+
+The stages of the preparation are listed below. Cycle 0 is the cycle in
+which it starts over, with no higher-priority requester at the RRF port.
+
+.. list-table:: Preparation pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+   * - 0
+     - Mask loaded, groups left marked.
+   * - 1
+     - Lowest group fetched into the current group.
+   * - 2
+     - Lowest memory of the group picked.
+   * - 3
+     - Descriptor read into the check stage.
+   * - 4
+     - Budget check, RRF read granted.
+   * - 6
+     - RRF word returned, spares left, memory at the queue head.
+
+A command accepted in cycle 6 or later starts its first memory in the
+acceptance cycle. One accepted earlier waits for the preparation in place.
+
+3.3 Start latency
+-----------------
+
+The start pipeline of a run accepted with the preparation complete is given
+below.
 
 .. list-table:: Start pipeline
    :header-rows: 1
@@ -100,17 +191,12 @@ requester. The stages are given below.
    * - Cycle
      - Stage
    * - 0
-     - Command accepted, lowest enabled memory picked.
+     - Command accepted, queue head started, status TESTING.
    * - 1
-     - Descriptor read, budget check.
-   * - 2
-     - RRF read granted.
-   * - 4
-     - RRF word returned, spares left written to the queue.
-   * - 5
-     - Slot and budget check on the queue head.
-   * - 6
-     - ``slot.start`` high.
+     - ``slot.start`` high. The next queue entry starts if a slot is free.
+
+A retest round loads the pick stage with the memories to retest in the cycle
+``load.done`` is seen, and its first ``slot.start`` follows 7 cycles later.
 
 4. Reports and Repair Rounds
 ============================
@@ -169,15 +255,16 @@ command ends. An ABORT during the load between two rounds takes effect when
 the load has finished.
 
 ABORT has no effect while an abort is already in progress, while the run is
-already ending (fresh-flag pass, reload), during a LOAD command or during the
-power-on load.
+already ending (fresh-flag pass, reload), during LOAD and FUSE_SENSE or
+during the power-on load. ABORT during FUSE_PROG is described in section 2.3.
 
 6. Repair Register File Use
 ===========================
 
 The scheduler uses the ``sched`` port of the RRF for the spare counts before
-each start and for the read-modify-write passes at the end of a REPAIR run.
-Reads of the pick pipeline can be in flight back to back. The passes make one
+each start, also while idle (section 3.2), and for the read-modify-write
+passes at the end of a REPAIR run. Reads of the pick pipeline can be in flight
+back to back, and while idle they stop when the ready queue is full. The passes make one
 read-modify-write at a time, five cycles per memory visited when the port is
 free, and start only after every report of the run is in, so they never meet
 an RA2 write to the same word.

@@ -21,14 +21,6 @@ module hmb_sched
     hmb_diag_if.sched   diag
 );
 
-  // fuse and diagnosis commands not yet sequenced
-  assign fuse.sense_start = 1'b0;
-  assign fuse.prog_start  = 1'b0;
-  assign fuse.abort       = 1'b0;
-  assign diag.arm         = 1'b0;
-  assign diag.resume      = 1'b0;
-
-
   // ===========================================================================
   // Parameters and types
   // ===========================================================================
@@ -41,12 +33,11 @@ module hmb_sched
     RUN,
     ROUND_LOAD,
     DRAIN,
-    WALK_PICK,
-    WALK_READ,
-    WALK_WAIT,
-    WALK_WRITE,
+    WALK,
     RELOAD,
-    CMD_LOAD
+    CMD_LOAD,
+    FUSE_SENSE,
+    FUSE_PROG
   } state_e;
 
   // ===========================================================================
@@ -54,35 +45,79 @@ module hmb_sched
   // ===========================================================================
   state_e state;
   logic   abort_seen;
+  logic   diag_cmd;
+  logic   resume_wait;
   logic   power_on;
   logic   active;
+  logic   stopped;
   logic   accept_test;
   logic   accept_repair;
+  logic   accept_diag;
   logic   accept_load;
+  logic   accept_sense;
+  logic   accept_prog;
+  logic   accept_resume;
   logic   accept_abort;
   logic   refuse;
   logic   abortable;
+  logic   resumable;
+  logic   prog_abortable;
 
-  assign power_on  = load.busy || !load.rrf_ready;
-  assign active    = (state != IDLE);
-  assign abortable = (state == RUN) || (state == ROUND_LOAD);
+  assign power_on       = load.busy || !load.rrf_ready;
+  assign active         = (state != IDLE);
+  assign stopped        = diag_cmd && active && diag.stopped && !resume_wait;
+  assign prog_abortable = (state == FUSE_PROG) && !fuse.done;
+  assign abortable      = (state == RUN) || (state == ROUND_LOAD) || prog_abortable;
+  assign resumable      = (state == RUN) && stopped;
+
+  // mode of a run accepted in this cycle
+  run_mode_e accept_mode;
+
+  always_comb begin
+    accept_mode = MODE_TEST;
+    if (accept_repair) begin
+      accept_mode = MODE_REPAIR;
+    end else if (accept_diag) begin
+      accept_mode = MODE_DIAG;
+    end
+  end
 
   always_comb begin
     accept_test   = 1'b0;
     accept_repair = 1'b0;
+    accept_diag   = 1'b0;
     accept_load   = 1'b0;
+    accept_sense  = 1'b0;
+    accept_prog   = 1'b0;
+    accept_resume = 1'b0;
     accept_abort  = 1'b0;
     refuse        = 1'b0;
     if (run.cmd_valid) begin
       if (run.cmd == OPC_ABORT) begin
         accept_abort = abortable && !abort_seen;
+      end else if (run.cmd == OPC_RESUME) begin
+        accept_resume = resumable;
+        refuse        = !resumable;
       end else if (active || power_on) begin
         refuse = 1'b1;
       end else begin
+        // DIAG and the fuse commands are refused when their unit is absent
         case (run.cmd)
           OPC_TEST:   accept_test = 1'b1;
           OPC_REPAIR: accept_repair = 1'b1;
           OPC_LOAD:   accept_load = 1'b1;
+          OPC_DIAG: begin
+            accept_diag = FAIL_LOG_EN;
+            refuse      = !FAIL_LOG_EN;
+          end
+          OPC_FUSE_SENSE: begin
+            accept_sense = FUSE_EN;
+            refuse       = !FUSE_EN;
+          end
+          OPC_FUSE_PROG: begin
+            accept_prog = FUSE_EN;
+            refuse      = !FUSE_EN;
+          end
           default:    refuse = 1'b1;
         endcase
       end
@@ -92,9 +127,13 @@ module hmb_sched
   // ===========================================================================
   // Submodule wiring
   // ===========================================================================
+  logic                          ready_idle;
+  logic                          ready_idle_q;
   logic                          prep_load;
   logic        [NUM_COLLARS-1:0] prep_mask;
   logic                          prep_flush;
+  logic                          prep_read_en;
+  logic                          prep_changed;
   logic                          prep_idle;
   logic                          prep_req;
   logic        [   COLLAR_W-1:0] prep_addr;
@@ -104,81 +143,123 @@ module hmb_sched
   logic        [   COLLAR_W-1:0] skip_mem;
   logic                          head_valid;
   logic        [   COLLAR_W-1:0] head_mem;
-  logic        [   WEIGHT_W-1:0] head_weight;
+  desc_t                         head_desc;
   logic        [SPARE_CNT_W-1:0] head_rows;
   logic        [SPARE_CNT_W-1:0] head_cols;
   logic                          head_pop;
   logic                          start_allow;
   logic                          slots_idle;
   run_mode_e                     round_mode;
-  logic                          walk_req;
-  logic                          walk_we;
-  logic        [   COLLAR_W-1:0] walk_mem;
-  rrf_word_t                     walk_word;
-  logic                          walking;
   logic                          clear_all;
   logic                          final_valid;
   mem_status_e                   final_status;
   logic                          withdraw_valid;
+  logic        [   COLLAR_W-1:0] withdraw_mem;
+  logic                          walking;
+  logic                          walk_req;
+  logic                          walk_we;
+  logic        [   COLLAR_W-1:0] walk_addr;
+  rrf_word_t                     walk_wdata;
   logic                          abort_clear;
   logic        [NUM_COLLARS-1:0] aborted;
   logic        [NUM_COLLARS-1:0] testing;
+  logic                          next_round;
+  logic        [NUM_COLLARS-1:0] retest;
 
   // ===========================================================================
   // Candidate preparation
   // ===========================================================================
+  // While idle the prep stage follows ENABLE, BUDGET and the RRF, so the
+  // first memories wait in the ready queue with their spare counts. It starts
+  // over on any change of them and while a register access to the RRF is
+  // pending, and it keeps its own reads off the port meanwhile.
+  logic        [   BUDGET_W-1:0] budget_q;
+  logic                          budget_changed;
+  logic                          prep_restart;
+
+  assign ready_idle     = (state == IDLE) && !power_on;
+  assign clear_all      = accept_test || accept_repair || accept_diag;
+  assign budget_changed = (run.budget != budget_q);
+  assign prep_restart   = !ready_idle_q || prep_changed || budget_changed || run.rrf_access;
+  assign prep_load      = next_round || (ready_idle && prep_restart);
+  assign prep_mask      = (state == ROUND_LOAD) ? retest : run.enable[NUM_COLLARS-1:0];
+  assign prep_flush     = accept_abort;
+  assign prep_read_en   = ((state == RUN) || ready_idle) && !run.rrf_access;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_idle_q <= 1'b0;
+      budget_q     <= '0;
+    end else begin
+      ready_idle_q <= ready_idle;
+      budget_q     <= run.budget;
+    end
+  end
+
   hmb_sched_prep u_prep (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .load       (prep_load),
-      .load_mask  (prep_mask),
-      .flush      (prep_flush),
-      .budget     (run.budget),
-      .idle       (prep_idle),
-      .rrf_req    (prep_req),
-      .rrf_addr   (prep_addr),
-      .rrf_gnt    (prep_gnt),
-      .rrf_rvalid (prep_rvalid),
-      .rrf_rdata  (rrf.rdata),
-      .skip_valid (skip_valid),
-      .skip_mem   (skip_mem),
-      .head_valid (head_valid),
-      .head_mem   (head_mem),
-      .head_weight(head_weight),
-      .head_rows  (head_rows),
-      .head_cols  (head_cols),
-      .head_pop   (head_pop)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (prep_load),
+      .load_mask (prep_mask),
+      .flush     (prep_flush),
+      .budget    (run.budget),
+      .skip_en   (state == RUN),
+      .read_en   (prep_read_en),
+      .changed   (prep_changed),
+      .idle      (prep_idle),
+      .rrf_req   (prep_req),
+      .rrf_addr  (prep_addr),
+      .rrf_gnt   (prep_gnt),
+      .rrf_rvalid(prep_rvalid),
+      .rrf_rdata (rrf.rdata),
+      .skip_valid(skip_valid),
+      .skip_mem  (skip_mem),
+      .head_valid(head_valid),
+      .head_mem  (head_mem),
+      .head_desc (head_desc),
+      .head_rows (head_rows),
+      .head_cols (head_cols),
+      .head_pop  (head_pop)
   );
 
   // ===========================================================================
   // Slots
   // ===========================================================================
-  assign start_allow = (state == RUN) && !accept_abort;
+  // The queue head starts in the acceptance cycle, so the mode is taken from
+  // the command there. DIAG runs one memory at a time, so a start waits for
+  // every slot to be free and always takes slot 0.
+  run_mode_e start_mode;
+  logic      start_diag;
+  logic      start_open;
+
+  assign start_mode  = clear_all ? accept_mode : round_mode;
+  assign start_diag  = clear_all ? accept_diag : diag_cmd;
+  assign start_open  = ((state == RUN) || clear_all) && !accept_abort;
+  assign start_allow = start_open && (!start_diag || slots_idle);
 
   hmb_sched_slots u_slots (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .allow      (start_allow),
-      .mode       (round_mode),
-      .budget     (run.budget),
-      .head_valid (head_valid),
-      .head_mem   (head_mem),
-      .head_weight(head_weight),
-      .head_rows  (head_rows),
-      .head_cols  (head_cols),
-      .head_pop   (head_pop),
-      .slot       (slot),
-      .slots_idle (slots_idle)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .allow     (start_allow),
+      .mode      (start_mode),
+      .budget    (run.budget),
+      .head_valid(head_valid),
+      .head_mem  (head_mem),
+      .head_desc (head_desc),
+      .head_rows (head_rows),
+      .head_cols (head_cols),
+      .head_pop  (head_pop),
+      .slot      (slot),
+      .slots_idle(slots_idle)
   );
 
   // ===========================================================================
   // Repair register file port
   // ===========================================================================
-  assign walking     = (state == WALK_READ) || (state == WALK_WAIT) || (state == WALK_WRITE);
   assign rrf.req     = walking ? walk_req : prep_req;
   assign rrf.we      = walking && walk_we;
-  assign rrf.addr    = walking ? walk_mem : prep_addr;
-  assign rrf.wdata   = walk_word;
+  assign rrf.addr    = walking ? walk_addr : prep_addr;
+  assign rrf.wdata   = walk_wdata;
   assign prep_gnt    = rrf.gnt && !walking;
   assign prep_rvalid = rrf.rvalid && !walking;
 
@@ -191,7 +272,6 @@ module hmb_sched
   logic                   report_pass;
   logic                   report_repaired;
   logic                   last_round;
-  logic [NUM_COLLARS-1:0] retest;
   logic [NUM_COLLARS-1:0] unproven;
   logic [NUM_COLLARS-1:0] proven;
   logic [  MEM_IDX_W-1:0] report_index;
@@ -219,64 +299,109 @@ module hmb_sched
   assign final_valid = report.valid && !report_dropped;
 
   // ===========================================================================
-  // Run sequencing
+  // Fresh flag walk
   // ===========================================================================
   logic                   round_end;
-  logic                   next_round;
   logic                   drain_end;
-  logic                   walk_found;
-  logic [  MEM_IDX_W-1:0] walk_index;
+  logic                   walk_load;
   logic [NUM_COLLARS-1:0] walk_mask;
-  logic [NUM_COLLARS-1:0] withdraw;
-  logic                   run_end;
-  logic                   done;
-  logic                   cmd_err;
-  logic                   abort_pulse;
-  logic [           31:0] run_count;
-  logic [           31:0] run_cycles;
-  logic                   load_req;
+  logic [NUM_COLLARS-1:0] walk_drop;
+  logic                   walk_done;
 
   assign round_end = (state == RUN) && prep_idle && slots_idle && (outstanding == '0);
   assign drain_end = (state == DRAIN) && prep_idle && slots_idle && (outstanding == '0);
 
-  hmb_sched_ffs #(
-      .WIDTH  (NUM_COLLARS),
-      .INDEX_W(MEM_IDX_W)
-  ) u_walk (
-      .mask (walk_mask),
-      .found(walk_found),
-      .index(walk_index)
+  // The walk that ends a REPAIR command visits every memory in walk_mask.
+  // Memories in walk_drop lose their fresh spares, the others only the flags.
+  always_comb begin
+    walk_load = 1'b0;
+    walk_mask = proven;
+    walk_drop = '0;
+    case (state)
+      RUN: begin
+        walk_load = round_end && !accept_abort && repair_cmd && (retest == '0);
+      end
+      ROUND_LOAD: begin
+        walk_load = load.done && (abort_seen || accept_abort);
+        walk_mask = proven | unproven;
+        walk_drop = unproven;
+      end
+      DRAIN: begin
+        walk_load = drain_end && repair_cmd;
+        walk_mask = proven | unproven | aborted;
+        walk_drop = unproven | aborted;
+      end
+      default: begin
+        walk_load = 1'b0;
+      end
+    endcase
+  end
+
+  hmb_sched_walk u_walk (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (walk_load),
+      .visit_mask    (walk_mask),
+      .drop_mask     (walk_drop),
+      .done          (walk_done),
+      .port_own      (walking),
+      .rrf_req       (walk_req),
+      .rrf_we        (walk_we),
+      .rrf_addr      (walk_addr),
+      .rrf_wdata     (walk_wdata),
+      .rrf_gnt       (rrf.gnt),
+      .rrf_rvalid    (rrf.rvalid),
+      .rrf_rdata     (rrf.rdata),
+      .withdraw_valid(withdraw_valid),
+      .withdraw_mem  (withdraw_mem)
   );
 
-  assign clear_all  = accept_test || accept_repair;
+  // ===========================================================================
+  // Run sequencing
+  // ===========================================================================
+  logic        run_end;
+  logic        done;
+  logic        cmd_err;
+  logic        abort_pulse;
+  logic        fuse_abort;
+  logic        sense_start;
+  logic        prog_start;
+  logic        diag_arm;
+  logic        diag_resume;
+  logic [31:0] run_count;
+  logic [31:0] run_cycles;
+  logic        load_req;
+
   assign next_round = (state == ROUND_LOAD) && load.done && !abort_seen && !accept_abort;
-  assign prep_load  = clear_all || next_round;
-  assign prep_mask  = clear_all ? run.enable[NUM_COLLARS-1:0] : retest;
-  assign prep_flush = accept_abort;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= IDLE;
       repair_cmd  <= 1'b0;
+      diag_cmd    <= 1'b0;
       round       <= '0;
       round_mode  <= MODE_TEST;
       abort_seen  <= 1'b0;
+      resume_wait <= 1'b0;
       outstanding <= '0;
       retest      <= '0;
       unproven    <= '0;
       proven      <= '0;
       aborted     <= '0;
-      walk_mask   <= '0;
-      withdraw    <= '0;
-      walk_mem    <= '0;
-      walk_req    <= 1'b0;
-      walk_we     <= 1'b0;
       load_req    <= 1'b0;
     end else begin
       load_req <= 1'b0;
 
       // outstanding reports
       outstanding <= outstanding + OUTSTAND_W'(head_pop) - OUTSTAND_W'(report.valid);
+
+      // A resume is taken once per stop. STOPPED drops in the cycle after
+      // the RESUME, before the sequencer has cleared its stop.
+      if (accept_resume) begin
+        resume_wait <= 1'b1;
+      end else if (!diag.stopped) begin
+        resume_wait <= 1'b0;
+      end
 
       // report bookkeeping
       if (final_valid && repair_cmd) begin
@@ -298,14 +423,19 @@ module hmb_sched
           if (clear_all) begin
             state      <= RUN;
             repair_cmd <= accept_repair;
+            diag_cmd   <= accept_diag;
             round      <= ROUND_W'(1);
-            round_mode <= accept_repair ? MODE_REPAIR : MODE_TEST;
+            round_mode <= accept_mode;
             retest     <= '0;
             unproven   <= '0;
             proven     <= '0;
           end else if (accept_load) begin
             state    <= CMD_LOAD;
             load_req <= 1'b1;
+          end else if (accept_sense) begin
+            state <= FUSE_SENSE;
+          end else if (accept_prog) begin
+            state <= FUSE_PROG;
           end
         end
 
@@ -319,9 +449,7 @@ module hmb_sched
               state    <= ROUND_LOAD;
               load_req <= 1'b1;
             end else if (repair_cmd) begin
-              state     <= WALK_PICK;
-              walk_mask <= proven;
-              withdraw  <= '0;
+              state <= WALK;
             end else begin
               state <= IDLE;
             end
@@ -333,72 +461,50 @@ module hmb_sched
             abort_seen <= 1'b1;
           end
           if (load.done) begin
-            if (abort_seen || accept_abort) begin
-              state     <= WALK_PICK;
-              walk_mask <= proven | unproven;
-              withdraw  <= unproven;
-              retest    <= '0;
-            end else begin
+            retest <= '0;
+            if (next_round) begin
               state      <= RUN;
               round      <= round + 1'b1;
               round_mode <= (round == ROUND_W'(REPAIR_ROUNDS)) ? MODE_TEST : MODE_RETEST;
-              retest     <= '0;
+            end else begin
+              state <= WALK;
             end
           end
         end
 
         DRAIN: begin
           if (drain_end) begin
-            if (repair_cmd) begin
-              state     <= WALK_PICK;
-              walk_mask <= proven | unproven | aborted;
-              withdraw  <= unproven | aborted;
-            end else begin
-              state <= IDLE;
-            end
+            state <= repair_cmd ? WALK : IDLE;
           end
         end
 
-        WALK_PICK: begin
-          if (walk_found) begin
-            state    <= WALK_READ;
-            walk_mem <= COLLAR_W'(walk_index);
-            walk_req <= 1'b1;
-            walk_we  <= 1'b0;
-          end else if (abort_seen) begin
+        WALK: begin
+          if (walk_done && abort_seen) begin
             state    <= RELOAD;
             load_req <= 1'b1;
-          end else begin
+          end else if (walk_done) begin
             state <= IDLE;
-          end
-        end
-
-        WALK_READ: begin
-          if (rrf.gnt) begin
-            state    <= WALK_WAIT;
-            walk_req <= 1'b0;
-          end
-        end
-
-        WALK_WAIT: begin
-          if (rrf.rvalid) begin
-            state    <= WALK_WRITE;
-            walk_req <= 1'b1;
-            walk_we  <= 1'b1;
-          end
-        end
-
-        WALK_WRITE: begin
-          if (rrf.gnt) begin
-            state                              <= WALK_PICK;
-            walk_req                           <= 1'b0;
-            walk_we                            <= 1'b0;
-            walk_mask[walk_mem[MEM_IDX_W-1:0]] <= 1'b0;
           end
         end
 
         RELOAD, CMD_LOAD: begin
           if (load.done) begin
+            state <= IDLE;
+          end
+        end
+
+        FUSE_SENSE: begin
+          if (fuse.done) begin
+            state    <= CMD_LOAD;
+            load_req <= 1'b1;
+          end
+        end
+
+        FUSE_PROG: begin
+          if (accept_abort) begin
+            abort_seen <= 1'b1;
+          end
+          if (fuse.done) begin
             state <= IDLE;
           end
         end
@@ -410,39 +516,7 @@ module hmb_sched
     end
   end
 
-  // ===========================================================================
-  // Fresh flag update
-  // ===========================================================================
-  // Spares of a withdrawn memory that are still fresh are removed. A memory
-  // that passed its retest keeps its spares and loses only the fresh flags.
-  always_ff @(posedge clk) begin
-    if (rrf.rvalid && (state == WALK_WAIT)) begin
-      walk_word <= rrf.rdata;
-      for (int spare = 0; spare < SPARE_ROWS; spare++) begin
-        if (rrf.rdata.row[spare].fresh) begin
-          walk_word.row[spare] <= withdraw[walk_mem[MEM_IDX_W-1:0]] ? '0 : '{
-              valid: rrf.rdata.row[spare].valid,
-              fused: rrf.rdata.row[spare].fused,
-              fresh: 1'b0,
-              addr: rrf.rdata.row[spare].addr
-          };
-        end
-      end
-      for (int spare = 0; spare < SPARE_COLS; spare++) begin
-        if (rrf.rdata.col[spare].fresh) begin
-          walk_word.col[spare] <= withdraw[walk_mem[MEM_IDX_W-1:0]] ? '0 : '{
-              valid: rrf.rdata.col[spare].valid,
-              fused: rrf.rdata.col[spare].fused,
-              fresh: 1'b0,
-              addr: rrf.rdata.col[spare].addr
-          };
-        end
-      end
-    end
-  end
-
-  assign withdraw_valid = (state == WALK_WRITE) && rrf.gnt && withdraw[walk_mem[MEM_IDX_W-1:0]];
-  assign abort_clear    = drain_end;
+  assign abort_clear = drain_end;
 
   // ===========================================================================
   // Status array and counters
@@ -453,14 +527,14 @@ module hmb_sched
       .clear_all      (clear_all),
       .start_valid    (head_pop),
       .start_mem      (head_mem),
-      .start_retest   (repair_cmd && (round != ROUND_W'(1))),
+      .start_retest   (repair_cmd && (round != ROUND_W'(1)) && !clear_all),
       .skip_valid     (skip_valid),
       .skip_mem       (skip_mem),
       .report_valid   (final_valid),
       .report_mem     (report.mem),
       .report_status  (final_status),
       .withdraw_valid (withdraw_valid),
-      .withdraw_mem   (walk_mem),
+      .withdraw_mem   (withdraw_mem),
       .abort_clear    (abort_clear),
       .abort_mask     (aborted),
       .mem_status     (run.mem_status),
@@ -480,9 +554,10 @@ module hmb_sched
     case (state)
       RUN:       run_end = round_end && !accept_abort && !repair_cmd;
       DRAIN:     run_end = drain_end && !repair_cmd;
-      WALK_PICK: run_end = !walk_found && !abort_seen;
+      WALK:      run_end = walk_done && !abort_seen;
       RELOAD:    run_end = load.done;
       CMD_LOAD:  run_end = load.done;
+      FUSE_PROG: run_end = fuse.done;
       default:   run_end = 1'b0;
     endcase
   end
@@ -492,13 +567,23 @@ module hmb_sched
       done        <= 1'b0;
       cmd_err     <= 1'b0;
       abort_pulse <= 1'b0;
+      fuse_abort  <= 1'b0;
+      sense_start <= 1'b0;
+      prog_start  <= 1'b0;
+      diag_arm    <= 1'b0;
+      diag_resume <= 1'b0;
       run_count   <= '0;
       run_cycles  <= '0;
     end else begin
       done        <= run_end;
       cmd_err     <= refuse;
-      abort_pulse <= accept_abort;
-      if (clear_all || accept_load) begin
+      abort_pulse <= accept_abort && (state != FUSE_PROG);
+      fuse_abort  <= accept_abort && (state == FUSE_PROG);
+      sense_start <= accept_sense;
+      prog_start  <= accept_prog;
+      diag_arm    <= accept_diag;
+      diag_resume <= accept_resume;
+      if (clear_all || accept_load || accept_sense || accept_prog) begin
         run_count <= 32'd1;
       end else if (active) begin
         run_count <= run_count + 32'd1;
@@ -510,25 +595,31 @@ module hmb_sched
   end
 
   assign run.busy           = active || power_on;
-  assign run.stopped        = 1'b0;
+  assign run.stopped        = stopped;
   assign run.done           = done;
   assign run.cmd_err        = cmd_err;
   assign run.run_cycles     = run_cycles;
   assign slot.abort         = abort_pulse;
   assign slot.abort_stop_en = run.abort_stop_en;
   assign load.req           = load_req;
+  assign fuse.sense_start   = sense_start;
+  assign fuse.prog_start    = prog_start;
+  assign fuse.abort         = fuse_abort;
+  assign diag.arm           = diag_arm;
+  assign diag.resume        = diag_resume;
 
   // ===========================================================================
   // Unused inputs
   // ===========================================================================
   // A slot is freed by the RA2 release alone, so the sequencer status, the
-  // RA1 halt and the load result are not needed here. Enable bits above the
-  // build's collar count have no memory.
+  // RA1 halt and the load result are not needed here. The fuse commands end
+  // on fuse.done, and the power-on sense is covered by load.busy. Enable bits
+  // above the build's collar count have no memory.
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
 
   always_comb begin
-    unused_inputs = load.error ^ load.repair_done;
+    unused_inputs = load.error ^ load.repair_done ^ fuse.busy;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       unused_inputs = unused_inputs ^ slot.busy[s] ^ slot.end_sent[s] ^ slot.halt[s];
     end

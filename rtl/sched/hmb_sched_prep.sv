@@ -14,6 +14,9 @@ module hmb_sched_prep
     input  logic [NUM_COLLARS-1:0] load_mask,
     input  logic                   flush,
     input  logic [   BUDGET_W-1:0] budget,
+    input  logic                   skip_en,
+    input  logic                   read_en,
+    output logic                   changed,
     output logic                   idle,
 
     // repair register file reads
@@ -28,138 +31,146 @@ module hmb_sched_prep
     output logic [COLLAR_W-1:0] skip_mem,
 
     // queue head
-    output logic                   head_valid,
-    output logic [   COLLAR_W-1:0] head_mem,
-    output logic [   WEIGHT_W-1:0] head_weight,
-    output logic [SPARE_CNT_W-1:0] head_rows,
-    output logic [SPARE_CNT_W-1:0] head_cols,
-    input  logic                   head_pop
+    output logic                    head_valid,
+    output logic  [   COLLAR_W-1:0] head_mem,
+    output desc_t                   head_desc,
+    output logic  [SPARE_CNT_W-1:0] head_rows,
+    output logic  [SPARE_CNT_W-1:0] head_cols,
+    input  logic                    head_pop
 );
 
   // ===========================================================================
   // Parameters and types
   // ===========================================================================
-  localparam int unsigned MEM_IDX_W = (NUM_COLLARS > 1) ? $clog2(NUM_COLLARS) : 1;
   localparam int unsigned QUEUE_DEPTH = 4;
   localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned FLIGHT = 2;
-
-  typedef struct packed {
-    logic                   valid;
-    logic                   killed;
-    logic [COLLAR_W-1:0]    mem;
-    logic [WEIGHT_W-1:0]    weight;
-    logic [SPARE_CNT_W-1:0] rows;
-    logic [SPARE_CNT_W-1:0] cols;
-  } item_t;
+  localparam int unsigned COUNT_W = 3;
 
   typedef struct packed {
     logic [COLLAR_W-1:0]    mem;
-    logic [WEIGHT_W-1:0]    weight;
+    desc_t                  desc;
     logic [SPARE_CNT_W-1:0] rows;
     logic [SPARE_CNT_W-1:0] cols;
   } entry_t;
 
-  // ===========================================================================
-  // Pending mask and pick
-  // ===========================================================================
-  logic [NUM_COLLARS-1:0] pending;
-  logic [NUM_COLLARS-1:0] candidates;
-  logic                   next_found;
-  logic [  MEM_IDX_W-1:0] next_index;
-  logic                   pick_valid;
-  logic [   COLLAR_W-1:0] pick_mem;
-  logic                   pick_take;
-  logic                   pick_load;
+  // A load discards everything downstream of the pick, like a flush.
+  logic discard;
 
-  hmb_sched_ffs #(
-      .WIDTH  (NUM_COLLARS),
-      .INDEX_W(MEM_IDX_W)
-  ) u_next (
-      .mask (candidates),
-      .found(next_found),
-      .index(next_index)
+  assign discard = flush || load;
+
+  // ===========================================================================
+  // Pick
+  // ===========================================================================
+  logic                pick_idle;
+  logic                pick_valid;
+  logic [COLLAR_W-1:0] pick_mem;
+  logic                pick_take;
+
+  hmb_sched_pick #(
+      .WIDTH(NUM_COLLARS)
+  ) u_pick (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (load),
+      .load_mask(load_mask),
+      .flush    (flush),
+      .changed  (changed),
+      .idle     (pick_idle),
+      .out_valid(pick_valid),
+      .out_mem  (pick_mem),
+      .out_take (pick_take)
   );
-
-  // The first memory is picked straight from the new mask, one cycle early.
-  assign candidates = load ? load_mask : pending;
-  assign pick_load  = next_found && !flush && (load || !pick_valid || pick_take);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending    <= '0;
-      pick_valid <= 1'b0;
-      pick_mem   <= '0;
-    end else if (flush) begin
-      pending    <= '0;
-      pick_valid <= 1'b0;
-    end else begin
-      pending <= candidates;
-      if (pick_load) begin
-        pending[next_index] <= 1'b0;
-        pick_mem            <= COLLAR_W'(next_index);
-      end
-      pick_valid <= pick_load || (pick_valid && !pick_take && !load);
-    end
-  end
 
   // ===========================================================================
   // Descriptor check and read request
   // ===========================================================================
-  // A killed item that has raised its request keeps it until the grant, as
-  // the port protocol requires, and its word is dropped on return.
-  item_t              check;
-  logic               check_skip;
-  logic               check_done;
-  logic               queue_room;
-  logic  [       2:0] flight_count;
-  logic  [ QUEUE_W:0] queue_count;
-  item_t [FLIGHT-1:0] flight;
+  // A raised request is held until the grant, as the port protocol requires,
+  // even when read_en falls or the item is killed. A killed item's word is
+  // dropped on return. Skips wait for skip_en, so none is reported while the
+  // scheduler is idle.
+  logic                 check_valid;
+  logic                 check_killed;
+  logic                 check_held;
+  entry_t               check;
+  logic                 check_over;
+  logic                 check_skip;
+  logic                 check_done;
+  logic                 queue_room;
+  logic   [COUNT_W-1:0] flight_count;
+  logic   [  QUEUE_W:0] queue_count;
 
-  assign check_skip = check.valid && (BUDGET_W'(check.weight) > budget);
-  assign queue_room = (3'(queue_count) + flight_count) < 3'(QUEUE_DEPTH);
-  assign rrf_req    = check.valid && !check_skip && queue_room;
+  assign check_over = check_valid && (BUDGET_W'(check.desc.weight) > budget);
+  assign check_skip = check_over && skip_en && !discard;
+  assign queue_room = (COUNT_W'(queue_count) + flight_count) < COUNT_W'(QUEUE_DEPTH);
+  assign rrf_req    = check_valid && (check_held || (read_en && !check_over && queue_room));
   assign rrf_addr   = check.mem;
   assign check_done = check_skip || (rrf_req && rrf_gnt);
-  assign pick_take  = pick_valid && (!check.valid || check_done);
+  assign pick_take  = pick_valid && (!check_valid || check_done) && !discard;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      check <= '0;
-    end else if (pick_take && !flush) begin
-      check.valid  <= 1'b1;
-      check.killed <= 1'b0;
-      check.mem    <= pick_mem;
-      check.weight <= desc_of(pick_mem).weight;
-      check.rows   <= desc_of(pick_mem).spare_rows;
-      check.cols   <= desc_of(pick_mem).spare_cols;
-    end else if (check_done || (flush && !rrf_req)) begin
-      check.valid <= 1'b0;
-    end else if (flush) begin
-      check.killed <= 1'b1;
+      check_held <= 1'b0;
+    end else begin
+      check_held <= rrf_req && !rrf_gnt;
     end
   end
 
-  assign skip_valid = check_skip && !check.killed && !flush;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      check_valid  <= 1'b0;
+      check_killed <= 1'b0;
+    end else if (discard) begin
+      if (rrf_req && !rrf_gnt) begin
+        check_killed <= 1'b1;
+      end else begin
+        check_valid <= 1'b0;
+      end
+    end else if (pick_take) begin
+      check_valid  <= 1'b1;
+      check_killed <= 1'b0;
+    end else if (check_done) begin
+      check_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick_take) begin
+      check.mem  <= pick_mem;
+      check.desc <= desc_of(pick_mem);
+      check.rows <= desc_of(pick_mem).spare_rows;
+      check.cols <= desc_of(pick_mem).spare_cols;
+    end
+  end
+
+  assign skip_valid = check_skip;
   assign skip_mem   = check.mem;
 
   // ===========================================================================
   // Reads in flight
   // ===========================================================================
+  logic   [FLIGHT-1:0] flight_valid;
+  logic   [FLIGHT-1:0] flight_killed;
+  entry_t [FLIGHT-1:0] flight;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      flight <= '0;
+      flight_valid  <= '0;
+      flight_killed <= '0;
     end else begin
-      flight[0]        <= rrf_req && rrf_gnt ? check : '0;
-      flight[0].killed <= check.killed || flush;
-      flight[1]        <= flight[0];
-      if (flush) begin
-        flight[1].killed <= 1'b1;
-      end
+      flight_valid[0]  <= rrf_req && rrf_gnt;
+      flight_killed[0] <= check_killed || discard;
+      flight_valid[1]  <= flight_valid[0];
+      flight_killed[1] <= flight_killed[0] || discard;
     end
   end
 
-  assign flight_count = 3'(flight[0].valid) + 3'(flight[1].valid);
+  always_ff @(posedge clk) begin
+    flight[0] <= check;
+    flight[1] <= flight[0];
+  end
+
+  assign flight_count = COUNT_W'(flight_valid[0]) + COUNT_W'(flight_valid[1]);
 
   // ===========================================================================
   // Spares left
@@ -180,46 +191,56 @@ module hmb_sched_prep
     end
   end
 
-  assign ready_push         = rrf_rvalid && flight[1].valid && !flight[1].killed && !flush;
-  assign ready_entry.mem    = flight[1].mem;
-  assign ready_entry.weight = flight[1].weight;
-  assign ready_entry.rows   = (flight[1].rows > rows_used) ? flight[1].rows - rows_used : '0;
-  assign ready_entry.cols   = (flight[1].cols > cols_used) ? flight[1].cols - cols_used : '0;
+  assign ready_push       = rrf_rvalid && flight_valid[1] && !flight_killed[1] && !discard;
+  assign ready_entry.mem  = flight[1].mem;
+  assign ready_entry.desc = flight[1].desc;
+  assign ready_entry.rows = (flight[1].rows > rows_used) ? flight[1].rows - rows_used : '0;
+  assign ready_entry.cols = (flight[1].cols > cols_used) ? flight[1].cols - cols_used : '0;
 
   // ===========================================================================
   // Ready queue
   // ===========================================================================
+  // An entry that returns to an empty queue is the head in the same cycle.
+  // Nothing starts in a cycle that discards the queue.
   entry_t [QUEUE_DEPTH-1:0] queue;
   logic   [    QUEUE_W-1:0] queue_write;
   logic   [    QUEUE_W-1:0] queue_read;
+  logic                     queue_empty;
+  logic                     queue_push;
+  logic                     queue_pop;
   entry_t                   queue_head;
+  entry_t                   head;
+
+  assign queue_empty = (queue_count == '0);
+  assign queue_push  = ready_push && !(queue_empty && head_pop);
+  assign queue_pop   = head_pop && !queue_empty;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush) begin
+    if (!rst_n || discard) begin
       queue_write <= '0;
       queue_read  <= '0;
       queue_count <= '0;
     end else begin
-      queue_write <= queue_write + QUEUE_W'(ready_push);
-      queue_read  <= queue_read + QUEUE_W'(head_pop);
-      queue_count <= queue_count + (QUEUE_W + 1)'(ready_push) - (QUEUE_W + 1)'(head_pop);
+      queue_write <= queue_write + QUEUE_W'(queue_push);
+      queue_read  <= queue_read + QUEUE_W'(queue_pop);
+      queue_count <= queue_count + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ready_push) begin
+    if (queue_push) begin
       queue[queue_write] <= ready_entry;
     end
   end
 
   assign queue_head = queue[queue_read];
-  assign head_valid = (queue_count != '0);
-  assign head_mem = queue_head.mem;
-  assign head_weight = queue_head.weight;
-  assign head_rows = queue_head.rows;
-  assign head_cols = queue_head.cols;
+  assign head       = queue_empty ? ready_entry : queue_head;
+  assign head_valid = (!queue_empty || ready_push) && !discard;
+  assign head_mem   = head.mem;
+  assign head_desc  = head.desc;
+  assign head_rows  = head.rows;
+  assign head_cols  = head.cols;
 
-  assign idle = (pending == '0) && !pick_valid && !check.valid && (flight_count == '0) &&
-                (queue_count == '0);
+  assign idle       = pick_idle && !check_valid && (flight_count == '0) && queue_empty;
 
 endmodule

@@ -15,12 +15,12 @@ module hmb_sched_slots
     input logic      [BUDGET_W-1:0] budget,
 
     // queue head
-    input  logic                   head_valid,
-    input  logic [   COLLAR_W-1:0] head_mem,
-    input  logic [   WEIGHT_W-1:0] head_weight,
-    input  logic [SPARE_CNT_W-1:0] head_rows,
-    input  logic [SPARE_CNT_W-1:0] head_cols,
-    output logic                   head_pop,
+    input  logic                    head_valid,
+    input  logic  [   COLLAR_W-1:0] head_mem,
+    input  desc_t                   head_desc,
+    input  logic  [SPARE_CNT_W-1:0] head_rows,
+    input  logic  [SPARE_CNT_W-1:0] head_cols,
+    output logic                    head_pop,
 
     // slot side
     hmb_slot_if.sched slot,
@@ -37,6 +37,7 @@ module hmb_sched_slots
   // ===========================================================================
   // Occupancy
   // ===========================================================================
+  logic [  WEIGHT_W-1:0]               head_weight;
   logic [ NUM_SLOTS-1:0]               slot_busy;
   logic [ NUM_SLOTS-1:0]               released;
   logic [ NUM_SLOTS-1:0][WEIGHT_W-1:0] slot_weight;
@@ -45,7 +46,11 @@ module hmb_sched_slots
   logic [SLOT_IDX_W-1:0]               free_slot;
   logic [  BUDGET_W-1:0]               weight_used;
   logic [    BUDGET_W:0]               weight_after;
+  logic [  BUDGET_W-1:0]               weight_kept;
+  logic [  BUDGET_W-1:0]               weight_added;
   logic                                fits;
+
+  assign head_weight = head_desc.weight;
 
   always_comb begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
@@ -88,8 +93,12 @@ module hmb_sched_slots
       .index(free_slot)
   );
 
+  // Both next values of the weight in use are formed beside the fit check,
+  // so the start decision only selects between them.
   assign weight_after = {1'b0, weight_used} + (BUDGET_W + 1)'(head_weight);
   assign fits         = (weight_after <= {1'b0, budget});
+  assign weight_kept  = weight_used - released_weight;
+  assign weight_added = weight_after[BUDGET_W-1:0] - released_weight;
   assign head_pop     = allow && head_valid && free_found && fits;
   assign slots_idle   = (slot_busy == '0);
 
@@ -107,17 +116,14 @@ module hmb_sched_slots
           slot_busy[s] <= 1'b0;
         end
       end
-      weight_used <= weight_used + (head_pop ? BUDGET_W'(head_weight) : '0) - released_weight;
+      weight_used <= head_pop ? weight_added : weight_kept;
     end
   end
 
   // ===========================================================================
   // Start
   // ===========================================================================
-  logic  [NUM_SLOTS-1:0] start;
-  desc_t                 head_desc;
-
-  assign head_desc = desc_of(head_mem);
+  logic [NUM_SLOTS-1:0] start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

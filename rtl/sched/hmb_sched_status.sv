@@ -52,14 +52,18 @@ module hmb_sched_status
   mem_status_e [NUM_COLLARS-1:0] status;
   logic                          withdraw_repaired;
 
+  // The first start of a run can fall in the acceptance cycle, so a start
+  // wins over the clear.
   always_ff @(posedge clk) begin
     for (int mem = 0; mem < NUM_COLLARS; mem++) begin
-      if (!rst_n || clear_all) begin
+      if (!rst_n) begin
+        status[mem] <= ST_NOT_TESTED;
+      end else if (start_valid && (start_mem == COLLAR_W'(mem))) begin
+        status[mem] <= ST_TESTING;
+      end else if (clear_all) begin
         status[mem] <= ST_NOT_TESTED;
       end else if (report_valid && (report_mem == COLLAR_W'(mem))) begin
         status[mem] <= report_status;
-      end else if (start_valid && (start_mem == COLLAR_W'(mem))) begin
-        status[mem] <= ST_TESTING;
       end else if (skip_valid && (skip_mem == COLLAR_W'(mem))) begin
         status[mem] <= ST_SKIPPED;
       end else if (withdraw_valid && (withdraw_mem == COLLAR_W'(mem))) begin

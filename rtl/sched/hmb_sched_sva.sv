@@ -26,7 +26,22 @@ module hmb_sched_sva
     input logic                  rrf_req,
     input logic                  rrf_gnt,
     input logic                  rrf_we,
-    input logic [  COLLAR_W-1:0] rrf_addr
+    input logic [  COLLAR_W-1:0] rrf_addr,
+    input logic                  rrf_access,
+    input logic                  prep_req,
+    input logic                  skip_valid,
+    input logic                  pick_load,
+    input logic                  pick_take,
+    input logic [  COLLAR_W-1:0] pick_mem,
+    input logic [           2:0] queue_count,
+    input logic                  diag_run,
+    input logic                  stopped,
+    input logic                  fuse_prog,
+    input logic                  diag_arm,
+    input logic                  diag_resume,
+    input logic                  sense_start,
+    input logic                  prog_start,
+    input logic                  fuse_abort
 );
 
   default clocking cb @(posedge clk);
@@ -81,6 +96,58 @@ module hmb_sched_sva
   a_rrf_hold :
   assert property (rrf_req && !rrf_gnt |=> rrf_req && $stable(rrf_we) && $stable(rrf_addr));
 
+  // no new read while a register access to the RRF waits for the port
+  a_access_first :
+  assert property (rrf_access && prep_req |-> $past(prep_req && !rrf_gnt));
+
+  // ===========================================================================
+  // Preparation
+  // ===========================================================================
+  logic                picked_q;
+  logic [COLLAR_W-1:0] last_pick_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pick_load) begin
+      picked_q <= 1'b0;
+    end else if (pick_take) begin
+      picked_q    <= 1'b1;
+      last_pick_q <= pick_mem;
+    end
+  end
+
+  a_pick_ascending :
+  assert property (pick_take && picked_q && !pick_load |-> pick_mem > last_pick_q);
+
+  a_queue_bound :
+  assert property (queue_count <= 3'd4);
+
+  a_skip_running :
+  assert property (skip_valid |-> running);
+
+  // ===========================================================================
+  // Diagnosis and fuse commands
+  // ===========================================================================
+  a_diag_one_slot :
+  assert property (diag_run && head_pop |-> free_slot == '0 && slot_busy == '0);
+
+  a_stopped_diag :
+  assert property (stopped |-> diag_run);
+
+  a_resume_stopped :
+  assert property (diag_resume |-> $past(stopped));
+
+  a_fuse_abort_prog :
+  assert property (fuse_abort |-> fuse_prog);
+
+  logic [4:0] pulses;
+
+  assign pulses = {diag_arm, diag_resume, sense_start, prog_start, fuse_abort};
+
+  for (genvar p = 0; p < 5; p++) begin : g_pulse
+    a_one_cycle :
+    assert property (pulses[p] |=> !pulses[p]);
+  end
+
 endmodule
 
 bind hmb_sched hmb_sched_sva #(
@@ -97,7 +164,7 @@ bind hmb_sched hmb_sched_sva #(
     .slot_released(u_slots.released),
     .weight_used  (u_slots.weight_used),
     .budget       (run.budget),
-    .running      (state == RUN),
+    .running      ((state == RUN) || clear_all),
     .report_valid (report.valid),
     .outstanding  (outstanding),
     .done         (done),
@@ -105,5 +172,20 @@ bind hmb_sched hmb_sched_sva #(
     .rrf_req      (rrf.req),
     .rrf_gnt      (rrf.gnt),
     .rrf_we       (rrf.we),
-    .rrf_addr     (rrf.addr)
+    .rrf_addr     (rrf.addr),
+    .rrf_access   (run.rrf_access),
+    .prep_req     (prep_req),
+    .skip_valid   (skip_valid),
+    .pick_load    (u_prep.load),
+    .pick_take    (u_prep.pick_take),
+    .pick_mem     (u_prep.pick_mem),
+    .queue_count  (u_prep.queue_count),
+    .diag_run     (diag_cmd && active),
+    .stopped      (run.stopped),
+    .fuse_prog    (state == FUSE_PROG),
+    .diag_arm     (diag.arm),
+    .diag_resume  (diag.resume),
+    .sense_start  (fuse.sense_start),
+    .prog_start   (fuse.prog_start),
+    .fuse_abort   (fuse.abort)
 );

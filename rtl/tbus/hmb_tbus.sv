@@ -13,42 +13,96 @@ module hmb_tbus
 );
 
   // ===========================================================================
-  // Root stage
+  // Root merge
   // ===========================================================================
-  cmd_t  [ NUM_SLOTS-1:0]                root_cmd_q;
-  fail_t [ NUM_SLOTS-1:0]                root_fail_q;
-  fail_t [NUM_LEAVES-1:0][NUM_SLOTS-1:0] leaf_fail;
-  fail_t [ NUM_SLOTS-1:0]                root_merge;
+  // The slot lanes go to the branches without a root register. The fail
+  // words come back through two registered merge levels, MERGE_FAN leaves
+  // and then the groups, so no OR spans all the leaves in one cycle. Only the
+  // valid and last bits are reset, and a word enters an OR only with one of
+  // them set.
+  localparam int unsigned FAIL_BITS = $bits(fail_t);
+  localparam int unsigned CTRL_W = 2;
+  localparam int unsigned FAIL_DATA_W = FAIL_BITS - CTRL_W;
+  localparam int unsigned MERGE_FAN = 4;
+  localparam int unsigned NUM_GROUPS = (NUM_LEAVES + MERGE_FAN - 1) / MERGE_FAN;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      root_cmd_q <= '0;
-    end else begin
+  fail_t [NUM_LEAVES-1:0][  NUM_SLOTS-1:0]                  leaf_fail;
+  fail_t [NUM_GROUPS-1:0][  NUM_SLOTS-1:0]                  group_merge;
+  logic  [NUM_GROUPS-1:0][  NUM_SLOTS-1:0][     CTRL_W-1:0] group_ctrl_q;
+  logic  [NUM_GROUPS-1:0][  NUM_SLOTS-1:0][FAIL_DATA_W-1:0] group_data_q;
+  fail_t [NUM_GROUPS-1:0][  NUM_SLOTS-1:0]                  group_fail;
+  fail_t [ NUM_SLOTS-1:0]                                   root_merge;
+  logic  [ NUM_SLOTS-1:0][     CTRL_W-1:0]                  root_ctrl_q;
+  logic  [ NUM_SLOTS-1:0][FAIL_DATA_W-1:0]                  root_data_q;
+
+  // first level, MERGE_FAN leaves per group
+  always_comb begin
+    group_merge = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        root_cmd_q[s] <= lanes.cmd[s];
+        for (int l = g * MERGE_FAN; l < (g + 1) * MERGE_FAN && l < NUM_LEAVES; l++) begin
+          if (leaf_fail[l][s].valid || leaf_fail[l][s].last) begin
+            group_merge[g][s] = group_merge[g][s] | leaf_fail[l][s];
+          end
+        end
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      group_ctrl_q <= '0;
+    end else begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        for (int s = 0; s < NUM_SLOTS; s++) begin
+          group_ctrl_q[g][s] <= group_merge[g][s][FAIL_BITS-1-:CTRL_W];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        group_data_q[g][s] <= group_merge[g][s][FAIL_DATA_W-1:0];
+      end
+    end
+  end
+
+  // second level, all groups
   always_comb begin
     root_merge = '0;
-    for (int s = 0; s < NUM_SLOTS; s++) begin
-      for (int l = 0; l < NUM_LEAVES; l++) begin
-        root_merge[s] = root_merge[s] | leaf_fail[l][s];
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        group_fail[g][s] = {group_ctrl_q[g][s], group_data_q[g][s]};
+        if (group_fail[g][s].valid || group_fail[g][s].last) begin
+          root_merge[s] = root_merge[s] | group_fail[g][s];
+        end
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      root_fail_q <= '0;
+      root_ctrl_q <= '0;
     end else begin
-      root_fail_q <= root_merge;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        root_ctrl_q[s] <= root_merge[s][FAIL_BITS-1-:CTRL_W];
+      end
     end
   end
 
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      root_data_q[s] <= root_merge[s][FAIL_DATA_W-1:0];
+    end
+  end
+
+  cmd_t [NUM_SLOTS-1:0] lane_cmd;
+
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane
-    assign lanes.fail[s] = root_fail_q[s];
+    assign lane_cmd[s]   = lanes.cmd[s];
+    assign lanes.fail[s] = {root_ctrl_q[s], root_data_q[s]};
   end
 
   // ===========================================================================
@@ -74,7 +128,7 @@ module hmb_tbus
     ) u_leaf (
         .clk      (clk),
         .rst_n    (rst_n),
-        .lane_cmd (root_cmd_q),
+        .lane_cmd (lane_cmd),
         .lane_fail(leaf_fail[l]),
         .hop_cmd  (hop_cmd[FIRST+COUNT-1:FIRST]),
         .hop_fail (hop_fail[FIRST+COUNT-1:FIRST])

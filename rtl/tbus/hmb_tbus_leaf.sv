@@ -22,33 +22,57 @@ module hmb_tbus_leaf
     input  fail_t [COUNT-1:0] hop_fail
 );
 
+  // The control bits lead both words: kind in a command, valid and last in a
+  // fail word. Only they are reset in the stages below.
   localparam int unsigned BRANCH = branch_stages(LEAF);
   localparam int unsigned FAIL_BITS = $bits(fail_t);
+  localparam int unsigned CTRL_W = 2;
+  localparam int unsigned CMD_DATA_W = CMD_BITS - CTRL_W;
+  localparam int unsigned FAIL_DATA_W = FAIL_BITS - CTRL_W;
 
   // ===========================================================================
   // Shared branch, all lanes
   // ===========================================================================
-  cmd_t  [NUM_SLOTS-1:0] branch_cmd;
-  fail_t [NUM_SLOTS-1:0] merge_q;
+  cmd_t [NUM_SLOTS-1:0]                  branch_cmd;
+  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] lane_cmd_ctrl;
+  logic [NUM_SLOTS-1:0][ CMD_DATA_W-1:0] lane_cmd_data;
+  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] branch_cmd_ctrl;
+  logic [NUM_SLOTS-1:0][ CMD_DATA_W-1:0] branch_cmd_data;
+  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] merge_ctrl_q;
+  logic [NUM_SLOTS-1:0][FAIL_DATA_W-1:0] merge_data_q;
+  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] lane_fail_ctrl;
+  logic [NUM_SLOTS-1:0][FAIL_DATA_W-1:0] lane_fail_data;
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_split
+    assign {lane_cmd_ctrl[s], lane_cmd_data[s]} = lane_cmd[s];
+    assign branch_cmd[s]                        = {branch_cmd_ctrl[s], branch_cmd_data[s]};
+    assign lane_fail[s]                         = {lane_fail_ctrl[s], lane_fail_data[s]};
+  end
 
   hmb_tbus_delay #(
-      .WIDTH(NUM_SLOTS * CMD_BITS),
-      .DEPTH(BRANCH)
+      .CTRL_W(NUM_SLOTS * CTRL_W),
+      .DATA_W(NUM_SLOTS * CMD_DATA_W),
+      .DEPTH (BRANCH)
   ) u_branch_cmd (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_data (lane_cmd),
-      .out_data(branch_cmd)
+      .in_ctrl (lane_cmd_ctrl),
+      .in_data (lane_cmd_data),
+      .out_ctrl(branch_cmd_ctrl),
+      .out_data(branch_cmd_data)
   );
 
   hmb_tbus_delay #(
-      .WIDTH(NUM_SLOTS * FAIL_BITS),
-      .DEPTH(BRANCH)
+      .CTRL_W(NUM_SLOTS * CTRL_W),
+      .DATA_W(NUM_SLOTS * FAIL_DATA_W),
+      .DEPTH (BRANCH)
   ) u_branch_fail (
       .clk     (clk),
       .rst_n   (rst_n),
-      .in_data (merge_q),
-      .out_data(lane_fail)
+      .in_ctrl (merge_ctrl_q),
+      .in_data (merge_data_q),
+      .out_ctrl(lane_fail_ctrl),
+      .out_data(lane_fail_data)
   );
 
   // ===========================================================================
@@ -68,13 +92,20 @@ module hmb_tbus_leaf
       $error("hmb_tbus_leaf: collar distance below its branch stages");
     end
 
-    logic [NUM_SLOTS-1:0] first_hit;
-    logic [NUM_SLOTS-1:0] pick;
-    logic                 following;
-    logic                 release_lane;
-    logic                 echo_back;
-    cmd_t                 forward;
-    cmd_t                 forward_q;
+    logic [  NUM_SLOTS-1:0] first_hit;
+    logic [  NUM_SLOTS-1:0] pick;
+    logic                   following;
+    logic                   release_lane;
+    logic                   echo_back;
+    cmd_t                   forward;
+    logic [     CTRL_W-1:0] forward_ctrl_q;
+    logic [ CMD_DATA_W-1:0] forward_data_q;
+    logic [     CTRL_W-1:0] hop_cmd_ctrl;
+    logic [ CMD_DATA_W-1:0] hop_cmd_data;
+    logic [     CTRL_W-1:0] hop_fail_ctrl;
+    logic [FAIL_DATA_W-1:0] hop_fail_data;
+    logic [     CTRL_W-1:0] back_ctrl;
+    logic [FAIL_DATA_W-1:0] back_data;
 
     for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane
       assign hit[i][s] = branch_cmd[s].kind == CMD_SELECT &&
@@ -99,12 +130,16 @@ module hmb_tbus_leaf
     assign echo_back    = hop_fail_back[i].last;
 
     always_ff @(posedge clk) begin
+      forward_data_q <= forward[CMD_DATA_W-1:0];
+    end
+
+    always_ff @(posedge clk) begin
       if (!rst_n) begin
-        follow_q[i] <= '0;
-        return_q[i] <= '0;
-        forward_q   <= '0;
+        follow_q[i]    <= '0;
+        return_q[i]    <= '0;
+        forward_ctrl_q <= '0;
       end else begin
-        forward_q <= forward;
+        forward_ctrl_q <= forward[CMD_BITS-1-:CTRL_W];
 
         if (release_lane) begin
           follow_q[i] <= '0;
@@ -121,36 +156,56 @@ module hmb_tbus_leaf
     end
 
     hmb_tbus_delay #(
-        .WIDTH(CMD_BITS),
-        .DEPTH(HOP)
+        .CTRL_W(CTRL_W),
+        .DATA_W(CMD_DATA_W),
+        .DEPTH (HOP)
     ) u_hop_cmd (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_data (forward_q),
-        .out_data(hop_cmd[i])
+        .in_ctrl (forward_ctrl_q),
+        .in_data (forward_data_q),
+        .out_ctrl(hop_cmd_ctrl),
+        .out_data(hop_cmd_data)
     );
 
+    assign hop_cmd[i] = {hop_cmd_ctrl, hop_cmd_data};
+    assign {hop_fail_ctrl, hop_fail_data} = hop_fail[i];
+
     hmb_tbus_delay #(
-        .WIDTH(FAIL_BITS),
-        .DEPTH(HOP)
+        .CTRL_W(CTRL_W),
+        .DATA_W(FAIL_DATA_W),
+        .DEPTH (HOP)
     ) u_hop_fail (
         .clk     (clk),
         .rst_n   (rst_n),
-        .in_data (hop_fail[i]),
-        .out_data(hop_fail_back[i])
+        .in_ctrl (hop_fail_ctrl),
+        .in_data (hop_fail_data),
+        .out_ctrl(back_ctrl),
+        .out_data(back_data)
     );
+
+    assign hop_fail_back[i] = {back_ctrl, back_data};
   end
 
   // ===========================================================================
   // Fail merge per lane
   // ===========================================================================
+  // A hop's word counts only with valid or last set, because the data bits
+  // of the hop stages are not reset.
   fail_t [NUM_SLOTS-1:0] merge;
+  logic  [    COUNT-1:0] hop_word;
+
+  always_comb begin
+    for (int i = 0; i < COUNT; i++) begin
+      hop_word[i] = hop_fail_back[i].valid || hop_fail_back[i].last;
+    end
+  end
 
   always_comb begin
     merge = '0;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       for (int i = 0; i < COUNT; i++) begin
-        if (return_q[i][s]) begin
+        if (return_q[i][s] && hop_word[i]) begin
           merge[s] = merge[s] | hop_fail_back[i];
         end
       end
@@ -159,9 +214,17 @@ module hmb_tbus_leaf
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      merge_q <= '0;
+      merge_ctrl_q <= '0;
     end else begin
-      merge_q <= merge;
+      for (int s = 0; s < NUM_SLOTS; s++) begin
+        merge_ctrl_q[s] <= merge[s][FAIL_BITS-1-:CTRL_W];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      merge_data_q[s] <= merge[s][FAIL_DATA_W-1:0];
     end
   end
 

@@ -6,8 +6,9 @@ module hmb_tbus_sva
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-    parameter int unsigned FIRST = 0,
-    parameter int unsigned COUNT = 1
+    parameter int unsigned FIRST  = 0,
+    parameter int unsigned COUNT  = 1,
+    parameter int unsigned BRANCH = 0
 ) (
     input logic                                 clk,
     input logic                                 rst_n,
@@ -50,7 +51,7 @@ module hmb_tbus_sva
     logic [NUM_SLOTS-1:0] from_lane;
     logic                 returning;
 
-    // lane_cmd is one stage past the slot, so a command reaches the collar d + 1 stages later
+    // lane_cmd is the slot lane, and a command reaches the collar d + 1 cycles later
     for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane
       assign from_lane[s] = history_q[D][s] == hop_cmd[i];
     end
@@ -69,6 +70,12 @@ module hmb_tbus_sva
 
     a_op_latency :
     assert property (hop_cmd[i].kind != CMD_IDLE |-> |from_lane);
+
+    // a followed lane reaches the collar whole, after the leaf register and the last hop
+    for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_from
+      a_op_from_owner :
+      assert property (follow_q[i][s] |-> ##(D-BRANCH+1) hop_cmd[i] == history_q[D][s]);
+    end
 
     a_fail_selected :
     assert property (hop_fail[i].valid || hop_fail[i].last |-> returning);
@@ -89,8 +96,9 @@ module hmb_tbus_sva
 endmodule
 
 bind hmb_tbus_leaf hmb_tbus_sva #(
-    .FIRST(FIRST),
-    .COUNT(COUNT)
+    .FIRST (FIRST),
+    .COUNT (COUNT),
+    .BRANCH(BRANCH)
 ) u_tbus_sva (
     .clk     (clk),
     .rst_n   (rst_n),

@@ -823,7 +823,10 @@ def file_list(name):
 
 
 def test_collar_unit():
-    from cocotb_tools.runner import get_runner
+    import sys
+
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import hmb_env
 
     sources = [
         ROOT / "rtl/pkg/hmb_pkg.sv",
@@ -834,19 +837,9 @@ def test_collar_unit():
         HERE / "hmb_collar_tb_sram.sv",
         HERE / "hmb_collar_tb.sv",
     ]
-    build_dir = Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "units" / "collar"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="hmb_collar_tb",
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2"],
-        always=False,
-    )
-    runner.test(
-        hdl_toplevel="hmb_collar_tb",
-        test_module="test_collar",
-        test_dir=HERE,
-        build_dir=build_dir,
-        results_xml=build_dir / "results.xml",
-    )
+    hmb_env.sim_build("unit_collar", "hmb_collar_tb", sources, public=True, timescale=None,
+                      args=["--assert", "-Wno-fatal"])
+    total, failed = hmb_env.sim_run("unit_collar", "hmb_collar_tb", "test_collar",
+                                    plusargs=[])
+    assert total > 0 and failed == 0, "%d of %d tests failed\n%s" % (
+        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_collar", "all")))

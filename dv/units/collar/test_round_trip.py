@@ -2,7 +2,6 @@
 # test_round_trip.py : lane to SRAM port and fail return through bus and collar
 # =============================================================================
 
-import os
 import random
 import re
 from pathlib import Path
@@ -35,7 +34,7 @@ FAIL_BITS = 160
 
 @cocotb.test()
 async def test_round_trip(dut):
-    """An OP reaches the SRAM port 4 + d cycles after the lane and its fail
+    """An OP reaches the SRAM port 3 + d cycles after the lane and its fail
     returns 2d + read_lat + 7 cycles after the lane."""
     Clock(dut.clk, 2, unit="ns").start()
     dut.lane_cmd.value = 0
@@ -64,7 +63,7 @@ async def test_round_trip(dut):
                 cycle = start + k
                 drive[(cycle, lane)] = cmd.pack()
                 if cmd.kind == KIND_OP:
-                    want_req[(cycle + 4 + d, collar)] = cmd.addr
+                    want_req[(cycle + 3 + d, collar)] = cmd.addr
                 if cmd.kind in (KIND_OP, KIND_END):
                     want_fail[(cycle + 2 * d + lat + 7, lane)] = (collar, cmd.tag, cmd.kind)
 
@@ -116,7 +115,10 @@ def file_list(name):
 
 
 def test_round_trip_unit():
-    from cocotb_tools.runner import get_runner
+    import sys
+
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import hmb_env
 
     sources = [
         ROOT / "rtl/pkg/hmb_pkg.sv",
@@ -130,19 +132,9 @@ def test_round_trip_unit():
         *file_list("rtl/tbus/tbus_sva.f"),
         HERE / "hmb_collar_bus_tb.sv",
     ]
-    build_dir = Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "units" / "round_trip"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="hmb_collar_bus_tb",
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2"],
-        always=False,
-    )
-    runner.test(
-        hdl_toplevel="hmb_collar_bus_tb",
-        test_module="test_round_trip",
-        test_dir=HERE,
-        build_dir=build_dir,
-        results_xml=build_dir / "results.xml",
-    )
+    hmb_env.sim_build("unit_round_trip", "hmb_collar_bus_tb", sources, public=True, timescale=None,
+                      args=["--assert", "-Wno-fatal", "--x-initial", "unique"])
+    total, failed = hmb_env.sim_run("unit_round_trip", "hmb_collar_bus_tb", "test_round_trip",
+                                    plusargs=["+verilator+rand+reset+2", "+verilator+seed+7"])
+    assert total > 0 and failed == 0, "%d of %d tests failed\n%s" % (
+        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_round_trip", "all")))

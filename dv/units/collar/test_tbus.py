@@ -23,9 +23,13 @@ NUM_SLOTS = 8
 CMD_BITS = 28
 FAIL_BITS = 160
 
+# control bits: command kind, fail valid and last
+CMD_CTRL = 0x3 << (CMD_BITS - 2)
+FAIL_CTRL = 0x3 << (FAIL_BITS - 2)
+
 # test bus share of the command latency and of the fail return
-CMD_STAGES = 2
-FAIL_STAGES = 2
+CMD_STAGES = 1
+FAIL_STAGES = 3
 COLLAR_FAIL = 3
 
 
@@ -77,31 +81,52 @@ async def play(dut, plan, cycles):
         for collar in range(len(DISTANCE)):
             got = (hops >> (CMD_BITS * collar)) & ((1 << CMD_BITS) - 1)
             want = hop_expect.get((cycle, collar), 0)
+            # the other fields of an IDLE command carry no meaning
+            if want == 0:
+                got &= CMD_CTRL
             if got != want:
                 errors.append(f"cycle {cycle} collar {collar}: hop {got:#x} expected {want:#x}")
         lane_fail = int(dut.lane_fail.value)
         for lane in range(NUM_SLOTS):
             got = (lane_fail >> (FAIL_BITS * lane)) & ((1 << FAIL_BITS) - 1)
             want = lane_expect.get((cycle, lane), 0)
+            # nor do those of a fail word without valid and last
+            if want == 0:
+                got &= FAIL_CTRL
             if got != want:
                 errors.append(f"cycle {cycle} lane {lane}: fail {got:#x} expected {want:#x}")
     await FallingEdge(dut.clk)
     return errors, len(hop_expect), len(lane_expect)
 
 
-async def reset(dut):
+async def reset(dut, cycles=3):
     Clock(dut.clk, 2, unit="ns").start()
     dut.lane_cmd.value = 0
     dut.hop_fail.value = 0
     dut.rst_n.value = 0
-    for _ in range(3):
+    for _ in range(cycles):
         await RisingEdge(dut.clk)
     dut.rst_n.value = 1
 
 
 @cocotb.test()
+async def test_short_reset(dut):
+    """One reset cycle from the random initial state: no stray command or fail
+    word, and sessions started at once on every lane arrive intact. It runs
+    first, while the unreset bits still hold their random start values."""
+    await reset(dut, cycles=1)
+    rng = random.Random(31)
+    plan = {}
+    for lane, collar in enumerate(rng.sample(range(len(DISTANCE)), NUM_SLOTS)):
+        plan[lane] = (collar, 0, session(collar, rng, rng.randrange(1, 6)))
+    errors, hops, fails = await play(dut, plan, 40)
+    assert not errors, f"{len(errors)} mismatches, first: {errors[0]}"
+    assert hops > 2 * NUM_SLOTS and fails >= NUM_SLOTS
+
+
+@cocotb.test()
 async def test_latency_per_distance(dut):
-    """Every collar gets its lane 2 + d cycles later and returns fails d + 2 cycles later."""
+    """Every collar gets its lane 1 + d cycles later and returns fails d + 3 cycles later."""
     await reset(dut)
     rng = random.Random(int(os.environ.get("TBUS_SEED", "9")))
     total_hops = total_fails = 0
@@ -143,7 +168,10 @@ def file_list(name):
 
 
 def test_tbus_unit():
-    from cocotb_tools.runner import get_runner
+    import sys
+
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import hmb_env
 
     sources = [
         ROOT / "rtl/pkg/hmb_pkg.sv",
@@ -154,19 +182,9 @@ def test_tbus_unit():
         *file_list("rtl/tbus/tbus_sva.f"),
         HERE / "hmb_tbus_tb.sv",
     ]
-    build_dir = Path(os.environ.get("HMB_BUILD", ROOT / "build")) / "units" / "tbus"
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="hmb_tbus_tb",
-        build_dir=build_dir,
-        build_args=["--assert", "-Wno-fatal", "-O2"],
-        always=False,
-    )
-    runner.test(
-        hdl_toplevel="hmb_tbus_tb",
-        test_module="test_tbus",
-        test_dir=HERE,
-        build_dir=build_dir,
-        results_xml=build_dir / "results.xml",
-    )
+    hmb_env.sim_build("unit_tbus", "hmb_tbus_tb", sources, public=True, timescale=None,
+                      args=["--assert", "-Wno-fatal"])
+    total, failed = hmb_env.sim_run("unit_tbus", "hmb_tbus_tb", "test_tbus",
+                                    plusargs=[])
+    assert total > 0 and failed == 0, "%d of %d tests failed\n%s" % (
+        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_tbus", "all")))

@@ -1,0 +1,154 @@
+// =============================================================================
+// hmb_sched_pick.sv : ascending walk over a memory mask
+// =============================================================================
+
+module hmb_sched_pick
+  import hmb_pkg::*;
+#(
+    parameter int unsigned WIDTH   = 256,
+    parameter int unsigned GROUP_W = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // mask
+    input  logic             load,
+    input  logic [WIDTH-1:0] load_mask,
+    input  logic             flush,
+    output logic             changed,
+    output logic             idle,
+
+    // next memory
+    output logic                out_valid,
+    output logic [COLLAR_W-1:0] out_mem,
+    input  logic                out_take
+);
+
+  // ===========================================================================
+  // Parameters
+  // ===========================================================================
+  // The mask is walked a group at a time, so no path crosses more than
+  // GROUP_W bits or NUM_GROUPS groups in one cycle.
+  localparam int unsigned GROUP_BITS = (WIDTH < GROUP_W) ? WIDTH : GROUP_W;
+  localparam int unsigned NUM_GROUPS = (WIDTH + GROUP_BITS - 1) / GROUP_BITS;
+  localparam int unsigned BIT_IDX_W = (GROUP_BITS > 1) ? $clog2(GROUP_BITS) : 1;
+  localparam int unsigned GROUP_IDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned PAD_W = NUM_GROUPS * GROUP_BITS;
+
+  // the memory index is the group and bit index side by side
+  if (NUM_GROUPS > 1 && (GROUP_BITS & (GROUP_BITS - 1)) != 0) begin : g_bad_group
+    $error("hmb_sched_pick: group width must be a power of two");
+  end
+
+  // ===========================================================================
+  // Loaded mask and groups left
+  // ===========================================================================
+  // The mask copy is read only for groups marked left, so it has no reset.
+  logic [NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_q;
+  logic [NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_in;
+  logic [NUM_GROUPS-1:0]                 left_q;
+  logic [NUM_GROUPS-1:0]                 group_any;
+
+  assign mask_in = PAD_W'(load_mask);
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      group_any[g] = |mask_in[g];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      mask_q <= mask_in;
+    end
+  end
+
+  // A change is reported in its own cycle, so the reload that follows it
+  // costs no extra cycle.
+  assign changed = (mask_in != mask_q);
+
+  // ===========================================================================
+  // Group fetch and current group
+  // ===========================================================================
+  // The lowest group left is fetched in the cycle the current group gives
+  // its last memory, so a group boundary costs no cycle.
+  logic                   fetch_found;
+  logic [GROUP_IDX_W-1:0] fetch_group;
+  logic                   fetch;
+  logic [ GROUP_BITS-1:0] cur_bits;
+  logic [GROUP_IDX_W-1:0] cur_group;
+  logic                   cur_any;
+  logic [  BIT_IDX_W-1:0] low_index;
+  logic [ GROUP_BITS-1:0] cur_rest;
+  logic                   out_free;
+  logic                   step;
+
+  hmb_sched_ffs #(
+      .WIDTH  (NUM_GROUPS),
+      .INDEX_W(GROUP_IDX_W)
+  ) u_group (
+      .mask (left_q),
+      .found(fetch_found),
+      .index(fetch_group)
+  );
+
+  hmb_sched_ffs #(
+      .WIDTH  (GROUP_BITS),
+      .INDEX_W(BIT_IDX_W)
+  ) u_bit (
+      .mask (cur_bits),
+      .found(cur_any),
+      .index(low_index)
+  );
+
+  assign cur_rest = cur_bits & ~(GROUP_BITS'(1) << low_index);
+  assign out_free = !out_valid || out_take;
+  assign step     = cur_any && out_free;
+  assign fetch    = fetch_found && (!cur_any || (step && (cur_rest == '0)));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      left_q <= '0;
+    end else if (load) begin
+      left_q <= group_any;
+    end else if (fetch) begin
+      left_q[fetch_group] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || load) begin
+      cur_bits <= '0;
+    end else if (fetch) begin
+      cur_bits <= mask_q[fetch_group];
+    end else if (step) begin
+      cur_bits <= cur_rest;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch) begin
+      cur_group <= fetch_group;
+    end
+  end
+
+  // ===========================================================================
+  // Output
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush || load) begin
+      out_valid <= 1'b0;
+    end else begin
+      out_valid <= step || (out_valid && !out_take);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (step) begin
+      out_mem <= COLLAR_W'({cur_group, low_index});
+    end
+  end
+
+  assign idle = (left_q == '0) && !cur_any && !out_valid;
+
+endmodule
