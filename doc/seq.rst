@@ -41,7 +41,7 @@ build's slot count.
      - Clock and synchronous active-low reset.
    * - ``uc``
      - ``hmb_uc_if.seq``
-     - Microcode store write and read.
+     - Microcode store write and read, table readiness and program check.
    * - ``slot``
      - ``hmb_slot_if.seq``
      - Start, stop, busy and end-sent per slot.
@@ -72,6 +72,15 @@ The walker tables are rebuilt from the store in four registered stages.
 and for four cycles after reset. The tables reflect every write once
 ``uc.ready`` is high again. A slot must not be started while ``uc.ready`` is
 low, so the register file holds a CMD write until ``uc.ready`` is high.
+
+``uc.program_ok`` is low while the stored program breaks the rule of the
+interface specification (7.2) on looping pauses of length zero. For every
+element up to the end of the program, the third stage checks whether the
+element is such a pause and its successor or clamped loop target, with
+transparent pauses skipped, is a different one. The fourth stage registers
+the result, so ``uc.program_ok`` is valid whenever ``uc.ready`` is high. The
+register file refuses TEST, REPAIR and DIAG while it is low, and a slot is
+never started on such a program.
 
 4. Issue Timing
 ===============
@@ -104,10 +113,7 @@ counter restarts at zero with every start and increments by one for every OP
 and for END.
 
 The first record and the first address are loaded in cycle ``T`` from the
-tables and from the descriptor on the slot interface. A program that begins
-with a looping pause of length zero followed directly by another one has no
-first record in the tables. Its first OP is then one cycle later for each
-further pause of that chain (4.4).
+tables and from the descriptor on the slot interface.
 
 4.2 End
 -------
@@ -143,14 +149,14 @@ successor, and the walker takes the pause's loop decision in the same step. A
 looping pause of length zero whose loop target is itself always leaves with a
 cleared counter, so the table decides it without the counter.
 
-The walker spends one step without a record only when a looping pause of
-length zero is reached directly from another looping pause of length zero.
-The issue stage loses no cycle as long as the walker is one record ahead,
-which holds whenever an element before it takes two cycles or more. Such a
-chain between one-cycle elements (a single-word memory with one operation per
-element) therefore leaves one idle cycle per step, which section 6.5 of the
-interface specification does not allow. This case is known to fail
-(``test_zero_pause_chain``).
+A looping pause of length zero reached directly from another one would need
+a second loop decision, which depends on the counter, in the same walker
+step. Such programs are forbidden (interface specification 7.2) and flagged
+by ``uc.program_ok`` (section 3). Every walker step of a program that may be
+started therefore produces a record, and the issue stage never waits for the
+walker. If such a program were started anyway, the walker would step over
+the second pause without a record, and a chain between one-cycle elements
+would leave one idle cycle per step.
 
 4.5 Diagnosis stop
 ------------------
@@ -290,8 +296,8 @@ and slot 0) and ``hmb_agen_sva`` check the properties below.
    * - Property
      - Meaning
    * - Start
-     - A slot is started only when idle and while ``uc.ready`` is high, and
-       SELECT is issued in the start cycle.
+     - A slot is started only when idle and while ``uc.ready`` and
+       ``uc.program_ok`` are high, and SELECT is issued in the start cycle.
    * - Table readiness
      - ``uc.ready`` is low for four cycles after a store write and high again
        after four cycles without one.
@@ -299,8 +305,7 @@ and slot 0) and ``hmb_agen_sva`` check the properties below.
      - An abort or halt of a running or stopped slot gives END in the next
        lane cycle.
    * - No gap
-     - A running slot always has a current element, unless the walker has
-       stepped over a chain of looping zero-length pauses (4.4).
+     - A running slot always has a current element.
    * - Diagnosis hold
      - A stop withholds the item of its cycle, and a stopped slot issues no
        OP.
@@ -341,7 +346,11 @@ a loop, inside a pause, before every issue cycle of a short program (END
 included), and leave it by resume, abort and halt. A stop after END is shown
 to be ignored. The fail log tests are described in the fail log notes.
 
-``test_zero_pause_chain`` runs looping zero-length pauses that reach each
-other directly between one-cycle elements, and fails because of the idle
-cycle described in 4.4. It runs as its own pytest item
-(``test_seq_zero_pause_chain``), apart from the passing tests.
+Every store load compares ``uc.program_ok`` with the pause rule as the bench
+model evaluates it. ``test_zero_pause_chain`` loads programs that break the
+rule through a successor and through a loop target, directly and across a
+transparent pause, at the start of a program and at the end of one without
+``last``. Programs at the edge of the rule (a single looping pause, loops to
+the pause itself, looping pauses after the last element) must give
+``uc.program_ok`` high and run cycle-exact between one-cycle elements. The
+test runs as its own pytest item (``test_seq_zero_pause_chain``).

@@ -99,6 +99,20 @@ module hmb_flog_sva
   a_clear :
   assert property (clear |=> count == '0 && dropped == '0 && !stop);
 
+  // nothing lost or duplicated since the last clear
+  logic [17:0] offered_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      offered_q <= '0;
+    end else if (fail_in && (offered_q != '1)) begin
+      offered_q <= offered_q + 1'b1;
+    end
+  end
+
+  a_count_plus_dropped :
+  assert property (dropped != 16'hFFFF |-> offered_q == 18'(count) + 18'(dropped));
+
   a_quiet_clear :
   assert property (clear |-> !fail_in);
 

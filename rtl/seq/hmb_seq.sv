@@ -75,7 +75,8 @@ module hmb_seq
       .ops_zero  (ops_zero),
       .ops_one   (ops_one),
       .launch    (launch),
-      .steps     (steps)
+      .steps     (steps),
+      .program_ok(uc.program_ok)
   );
 
   // The register file holds a command while the tables are settling.

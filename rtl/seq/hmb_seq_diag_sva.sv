@@ -12,6 +12,7 @@ module hmb_seq_diag_sva
     input logic      rst_n,
     input logic      uc_we,
     input logic      uc_ready,
+    input logic      program_ok,
     input logic      start     [NUM_SLOTS],
     input logic      stop,
     input logic      resume,
@@ -40,6 +41,9 @@ module hmb_seq_diag_sva
 
   a_start_ready :
   assert property (any_start |-> uc_ready);
+
+  a_start_program_ok :
+  assert property (any_start |-> program_ok);
 
   a_ready_low :
   assert property (uc_we |=> !uc_ready [* SETTLE]);
@@ -73,6 +77,7 @@ bind hmb_seq hmb_seq_diag_sva #(
     .rst_n     (rst_n),
     .uc_we     (uc.we),
     .uc_ready  (uc.ready),
+    .program_ok(uc.program_ok),
     .start     (slot.start),
     .stop      (diag.stop),
     .resume    (diag.resume),

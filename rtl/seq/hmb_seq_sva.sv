@@ -10,7 +10,6 @@ module hmb_seq_sva
     input logic                   start,
     input logic      [DIST_W-1:0] start_distance,
     input logic      [       1:0] start_read_lat,
-    input logic                   launch_skip,
     input logic                   abort_req,
     input logic                   halt,
     input logic                   busy,
@@ -22,8 +21,6 @@ module hmb_seq_sva
     input logic      [       1:0] state_q,
     input logic                   cur_valid_q,
     input logic      [       1:0] queue_valid_q,
-    input logic                   walk_skip,
-    input logic                   walk_fire,
     input cmd_kind_e              item_kind,
     input logic      [  OP_W-1:0] item_op,
     input logic      [  OP_W-1:0] last_op
@@ -63,22 +60,8 @@ module hmb_seq_sva
   // ===========================================================================
   // Issue without gaps
   // ===========================================================================
-  // A chain of looping zero-length pauses may cost the walker its lead, so a
-  // gap is allowed only once the walker has stepped over one in this run.
-  logic skipped_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skipped_q <= 1'b0;
-    end else if (start) begin
-      skipped_q <= launch_skip;
-    end else if (walk_skip && walk_fire) begin
-      skipped_q <= 1'b1;
-    end
-  end
-
   a_no_gap :
-  assert property (state_q == RUN |-> cur_valid_q || skipped_q || item_kind == CMD_END);
+  assert property (state_q == RUN |-> cur_valid_q || item_kind == CMD_END);
 
   a_queue_order :
   assert property (queue_valid_q[1] |-> queue_valid_q[0]);
@@ -144,7 +127,6 @@ bind hmb_seq_ctx hmb_seq_sva u_seq_sva (
     .start         (start),
     .start_distance(start_distance),
     .start_read_lat(start_read_lat),
-    .launch_skip   (launch.skip),
     .abort_req     (abort_req),
     .halt          (halt),
     .busy          (busy),
@@ -156,8 +138,6 @@ bind hmb_seq_ctx hmb_seq_sva u_seq_sva (
     .state_q       (state_q),
     .cur_valid_q   (cur_valid_q),
     .queue_valid_q (queue_valid_q),
-    .walk_skip     (walk_skip),
-    .walk_fire     (walk_fire),
     .item_kind     (item_kind),
     .item_op       (item_op),
     .last_op       (cur_ops.last_op)

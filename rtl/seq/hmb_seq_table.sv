@@ -17,7 +17,8 @@ module hmb_seq_table
 
     // walker tables
     output launch_t                 launch,
-    output step_t   [NUM_ELEMS-1:0] steps
+    output step_t   [NUM_ELEMS-1:0] steps,
+    output logic                    program_ok
 );
 
   // The tables are rebuilt from the store in four registered stages. The
@@ -43,6 +44,18 @@ module hmb_seq_table
   // ===========================================================================
   elem_ref_t [NUM_ELEMS-1:0] scan;
   elem_ref_t [NUM_ELEMS-1:0] scan_q;
+  logic      [NUM_ELEMS-1:0] member;
+  logic      [NUM_ELEMS-1:0] member_q;
+
+  // elements up to the first one with last
+  always_comb begin
+    logic before_last;
+    before_last = 1'b1;
+    for (int e = 0; e < NUM_ELEMS; e++) begin
+      member[e]   = before_last;
+      before_last = before_last && !store_ctrl[e].last;
+    end
+  end
 
   always_comb begin
     scan[NUM_ELEMS-1] = '{done: transparent[NUM_ELEMS-1], elem: ELEM_W'(NUM_ELEMS - 1)};
@@ -59,9 +72,11 @@ module hmb_seq_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scan_q <= '0;
+      scan_q   <= '0;
+      member_q <= '1;
     end else begin
-      scan_q <= scan;
+      scan_q   <= scan;
+      member_q <= member;
     end
   end
 
@@ -112,13 +127,32 @@ module hmb_seq_table
     return branch;
   endfunction
 
+  // A looping zero-length pause that reaches another one directly would
+  // need a second loop decision in the same walker step. Such a program is
+  // forbidden, and the register file refuses to start it.
+  logic [NUM_ELEMS-1:0] chained;
+  logic [NUM_ELEMS-1:0] chained_q;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ELEMS; e++) begin
+      logic after_zero;
+      logic again_zero;
+      after_zero = !next_q[e].done && zero_loop[next_q[e].elem];
+      again_zero = !again_q[e].done && zero_loop[again_q[e].elem]
+          && (again_q[e].elem != ELEM_W'(e));
+      chained[e] = member_q[e] && zero_loop[e] && (after_zero || again_zero);
+    end
+  end
+
   elem_ref_t first_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      steps   <= '0;
-      first_q <= '0;
+      steps     <= '0;
+      first_q   <= '0;
+      chained_q <= '0;
     end else begin
+      chained_q <= chained;
       for (int e = 0; e < NUM_ELEMS; e++) begin
         logic [LOOP_W-1:0] loop_count;
         logic [LOOP_W-1:0] next_count;
@@ -143,7 +177,7 @@ module hmb_seq_table
   end
 
   // ===========================================================================
-  // Stage 4: first record and the walker step behind it
+  // Stage 4: first record, the walker step behind it and the program check
   // ===========================================================================
   // This is the walker step of the first element with the counter at zero.
   uc_ctrl_t first_ctrl;
@@ -182,8 +216,10 @@ module hmb_seq_table
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      launch <= '0;
+      launch     <= '0;
+      program_ok <= 1'b1;
     end else begin
+      program_ok   <= !(|chained_q);
       launch.skip  <= !first_q.done && zero_loop[first_q.elem];
       launch.first <= first_rec;
       if (!first_q.done && zero_loop[first_q.elem]) begin

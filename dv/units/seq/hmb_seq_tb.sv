@@ -17,6 +17,7 @@ module hmb_seq_tb
     input  logic [      31:0] uc_wdata,
     output logic [      31:0] uc_rdata,
     output logic              uc_ready,
+    output logic              uc_program_ok,
 
     // slot control
     input  logic [NUM_SLOTS-1:0]                start,
@@ -74,6 +75,7 @@ module hmb_seq_tb
   assign uc.wdata           = uc_wdata;
   assign uc_rdata           = uc.rdata;
   assign uc_ready           = uc.ready;
+  assign uc_program_ok      = uc.program_ok;
 
   assign diag.arm           = flog_arm;
   assign diag.resume        = diag_resume;

@@ -140,6 +140,32 @@ def padded(program):
     return list(program) + [Element(ops=[(1, 0)]) for _ in range(NUM_ELEMS - len(program))]
 
 
+def chained_zero_loops(program):
+    """Looping zero-length pauses of the program whose successor or loop
+    target, after transparent pauses, is another looping zero-length pause.
+    A program with any of them must not be run."""
+    program = padded(program)
+    end = next((e for e, el in enumerate(program) if el.last), NUM_ELEMS - 1)
+
+    def zero_loop(e):
+        return e is not None and program[e].pause == 0 and program[e].loop_en
+
+    def landing(e):
+        while e <= end and program[e].pause == 0 and not program[e].loop_en:
+            e += 1
+        return e if e <= end else None
+
+    chained = []
+    for e in range(end + 1):
+        if not zero_loop(e):
+            continue
+        after = landing(e + 1)
+        again = landing(min(program[e].loop_to, e))
+        if zero_loop(after) or (zero_loop(again) and again != e):
+            chained.append(e)
+    return chained
+
+
 def expand(program, geom):
     """Cycle-by-cycle issue of a program: an Op, or None for a pause cycle."""
     program = padded(program)

@@ -13,7 +13,7 @@ from cocotb.triggers import FallingEdge
 from seq_model import (
     AFAIL_W, CMD_END, CMD_IDLE, CMD_OP, CMD_SELECT, CMD_W, DATA_W, FAIL_W,
     MARCH_COMPLEXITY, MARCH_TABLE, NUM_ELEMS, TAG_MOD, BG_CHECKER, BG_COL_STRIPE,
-    BG_ROW_STRIPE, BG_SOLID, Element, Geometry, decode_afail, decode_cmd,
+    BG_ROW_STRIPE, BG_SOLID, Element, Geometry, chained_zero_loops, decode_afail, decode_cmd,
     encode_fail, expand, padded, parse_march, FLOG_DEPTH, FLOG_ENTRY_W, FlogModel,
     decode_flog_entry,
 )
@@ -127,7 +127,8 @@ class Bench:
 
     async def load(self, program, readback=True, reverse=False):
         """Write the store through the microcode port, check that uc_ready
-        stays low while the tables settle, and read the store back."""
+        stays low while the tables settle, check uc_program_ok against the
+        pause chain rule, and read the store back."""
         dut = self.dut
         self.program = padded(program)
         image = [el.words() for el in self.program]
@@ -150,6 +151,9 @@ class Bench:
             assert dut.uc_ready.value == 0, "uc_ready high before the tables settle"
         await FallingEdge(dut.clk)
         assert dut.uc_ready.value == 1, "uc_ready low after the tables settle"
+        chained = chained_zero_loops(self.program)
+        assert dut.uc_program_ok.value == int(not chained), \
+            f"uc_program_ok {int(dut.uc_program_ok.value)}, chained pauses at {chained}"
         for elem, (ops, ctrl) in enumerate(image):
             for word, value in ((0, ops), (1, ctrl)):
                 dut.uc_elem.value = elem
@@ -166,6 +170,7 @@ class Bench:
         log model, the log stops slot 0 and is read out while stopped."""
         dut = self.dut
         halts = halts or {}
+        assert not chained_zero_loops(self.program), "the program may not be run"
         dut.flog_en.value = int(flog is not None)
         dut.diag_mode.value = int(flog is not None)
         if flog is not None:
@@ -255,6 +260,8 @@ class Bench:
             # drive the inputs of this cycle
             start = 0
             ready = int(dut.uc_ready.value)
+            if ready:
+                assert dut.uc_program_ok.value == 1, f"uc_program_ok low at {n}"
             for s in range(NUM_SLOTS):
                 # a slot is released only after its END has passed the fail
                 # lookup, and nothing starts while the tables settle
@@ -1058,25 +1065,62 @@ async def test_stop_other_slots(dut):
     await run_and_check(bench, program, jobs)
 
 
+def pause_loop(loop_to, loop_count, last=False):
+    """A looping pause of length zero."""
+    return Element(pause=0, loop_en=True, loop_to=loop_to, loop_count=loop_count, last=last)
+
+
 @cocotb.test()
 async def test_zero_pause_chain(dut):
-    """Looping zero-length pauses that reach each other directly, between
-    one-cycle elements, cost no cycle."""
+    """uc_program_ok is low exactly for programs in which a looping
+    zero-length pause reaches another one, and the allowed programs around
+    that rule run without a gap between one-cycle elements."""
     bench = Bench(dut)
     await bench.reset()
-    program = [
-        Element(ops=[(1, 0)]),
-        Element(pause=0, loop_en=True, loop_to=1, loop_count=2),
-        Element(pause=0, loop_en=True, loop_to=2, loop_count=1),
-        Element(ops=[(0, 0)], down=True),
-        Element(pause=0, loop_en=True, loop_to=3, loop_count=1),
-        Element(pause=0),
-        Element(pause=0, loop_en=True, loop_to=6, loop_count=0),
-        Element(ops=[(0, 0)], last=True),
+    refused = [
+        # successor, directly and through a transparent pause
+        [Element(ops=[(1, 0)]), pause_loop(1, 2), pause_loop(2, 1),
+         Element(ops=[(0, 0)], down=True, last=True)],
+        [Element(ops=[(1, 0)]), Element(ops=[(0, 0)], down=True), pause_loop(2, 1),
+         Element(pause=0), pause_loop(4, 0), Element(ops=[(0, 0)], last=True)],
+        # loop target, directly and through a transparent pause
+        [Element(ops=[(1, 0)]), pause_loop(1, 1), Element(ops=[(0, 0)], down=True),
+         pause_loop(1, 2), Element(ops=[(0, 0)], last=True)],
+        [Element(ops=[(1, 0)]), Element(pause=0), pause_loop(1, 1),
+         Element(ops=[(0, 0)], down=True), pause_loop(1, 1), Element(ops=[(0, 0)], last=True)],
+        # at the start, and at the end of a program without last
+        [pause_loop(0, 1), pause_loop(1, 2), Element(ops=[(1, 0)], last=True)],
+        [Element(ops=[(1, 0)]) for _ in range(NUM_ELEMS - 2)]
+        + [pause_loop(14, 1), pause_loop(13, 1)],
     ]
+    allowed = [
+        # a single looping zero-length pause
+        [Element(ops=[(1, 0)]), Element(ops=[(0, 0)], down=True), pause_loop(1, 2),
+         Element(ops=[(0, 0)], last=True)],
+        # loops to themselves, directly, clamped and through a transparent pause
+        [Element(ops=[(1, 0)]), pause_loop(1, 2), Element(ops=[(0, 0)], down=True),
+         pause_loop(15, 1), Element(ops=[(0, 0)], last=True)],
+        [Element(pause=0), pause_loop(0, 2), Element(ops=[(1, 1)]), Element(pause=0),
+         pause_loop(3, 1), Element(ops=[(0, 1)], down=True), Element(ops=[(0, 1)], last=True)],
+        # looping zero-length pauses after the last element
+        [Element(ops=[(1, 0)]), Element(ops=[(0, 0)], down=True), pause_loop(1, 1, last=True),
+         pause_loop(3, 1), pause_loop(2, 2), Element(pause=0), pause_loop(6, 0)],
+        [Element(ops=[(1, 0)]), pause_loop(1, 1), Element(pause=0, last=True), pause_loop(3, 2),
+         pause_loop(0, 1)],
+    ]
+    for program in refused:
+        assert chained_zero_loops(program), "the model allows a chained program"
+        await bench.load(program)
     geoms = [Geometry(rows=1), Geometry(rows=1, mux_log2=1), Geometry(rows=2)]
-    jobs = {s: [Job(g, mem=s, fail_rate=0.3, delay=(4, 12), seed=s)] for s, g in enumerate(geoms)}
-    await run_and_check(bench, program, jobs)
+    for number, program in enumerate(allowed):
+        assert not chained_zero_loops(program), "the model refuses an allowed program"
+        jobs = {s: [Job(g, mem=s, fail_rate=0.3, delay=(4, 12), seed=number * 4 + s)]
+                for s, g in enumerate(geoms)}
+        await run_and_check(bench, program, jobs)
+        for (job,) in jobs.values():
+            assert job.end - job.start - START_TO_OP == len(expand(program, job.geom))
+        # the flag falls again when a chained program follows
+        await bench.load(refused[number])
 
 
 # =============================================================================
@@ -1133,12 +1177,13 @@ async def test_flog_limits(dut):
 # Runner
 # =============================================================================
 def run_bench(test_filter):
-    from cocotb_tools.check_results import get_results
-    from cocotb_tools.runner import get_runner
+    import sys
 
     here = Path(__file__).resolve().parent
     root = here.parents[2]
-    build = Path(os.environ.get("HMB_BUILD", root / "build")) / "units" / "seq"
+    sys.path.insert(0, str(root / "dv" / "tests"))
+    import hmb_env
+
     sources = [root / "rtl/pkg/hmb_pkg.sv", root / "rtl/build/test/hmb_build_pkg.sv"]
     for flist in ("rtl/if/if.f", "rtl/common/common.f", "rtl/agen/agen.f", "rtl/seq/seq.f",
                   "rtl/flog/flog.f", "rtl/agen/agen_sva.f", "rtl/seq/seq_sva.f",
@@ -1146,25 +1191,16 @@ def run_bench(test_filter):
         for line in (root / flist).read_text().split():
             sources.append(root / line)
     sources.append(here / "hmb_seq_tb.sv")
-    runner = get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel="hmb_seq_tb",
-        build_dir=build,
-        build_args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL",
-                    "-O2", "--x-assign", "unique", "--x-initial", "unique"],
-    )
-    results = runner.test(
-        hdl_toplevel="hmb_seq_tb",
-        test_module="test_seq",
-        build_dir=build,
-        test_dir=build,
-        test_filter=test_filter,
-        plusargs=["+verilator+rand+reset+2"],
-        extra_env={"PYTHONPATH": os.pathsep.join([str(here), os.environ.get("PYTHONPATH", "")])},
-    )
-    total, failed = get_results(results)
-    assert total > 0 and failed == 0, f"{failed} of {total} cocotb tests failed"
+    hmb_env.sim_build(
+        "unit_seq", "hmb_seq_tb", sources, public=True, timescale=None,
+        args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL",
+              "--x-assign", "unique", "--x-initial", "unique"])
+    label = os.environ.get("PYTEST_CURRENT_TEST", "all").split("::")[-1].split()[0]
+    total, failed = hmb_env.sim_run(
+        "unit_seq", "hmb_seq_tb", "test_seq", label=label, plusargs=["+verilator+rand+reset+2"],
+        extra_env={} if test_filter is None else {"COCOTB_TEST_FILTER": test_filter})
+    assert total > 0 and failed == 0, "%d of %d cocotb tests failed\n%s" % (
+        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_seq", label)))
 
 
 def test_seq():
