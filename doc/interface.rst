@@ -27,14 +27,14 @@ The block is configured at build time by a constant descriptor table
      - Default
      - Meaning
    * - ``FAIL_LOG_EN``
-     - 0
-     - Diagnostic fail log present. The unit is not yet in this release.
+     - 1
+     - Diagnostic fail log present (section 15).
    * - ``FUSE_EN``
-     - 0
-     - Fuse controller present. The unit is not yet in this release.
+     - 1
+     - Fuse controller present (section 12).
    * - ``TAP_EN``
-     - 0
-     - IEEE 1149.1 TAP present. The unit is not yet in this release.
+     - 1
+     - IEEE 1149.1 TAP present (section 16).
 
 When an option is off its ports stay, its outputs are tied inactive (zero) and
 the CONFIG register reports it absent.
@@ -205,19 +205,27 @@ width that are not a spare IO in use are driven to zero.
 3. Clocking and Reset
 =====================
 
-Every port except the TAP is in the ``clk`` domain. The TAP runs on ``tck``.
-``rst_n`` is synchronous to ``clk``. ``trst_n`` resets the TAP asynchronously
-and is released synchronously to ``tck``, as IEEE 1149.1 requires, because the
-TAP must reach Test-Logic-Reset with ``tck`` stopped.
+Every port except the TAP is in the ``clk`` domain. The TAP runs on ``tck``,
+which is asynchronous to ``clk`` and at most 50 MHz. ``rst_n`` is synchronous
+to ``clk``. ``trst_n`` resets the TAP asynchronously, so the TAP reaches
+Test-Logic-Reset with ``tck`` stopped, as IEEE 1149.1 requires. Its release is
+synchronized to ``tck``, so the controller stays in Test-Logic-Reset for the
+first two rising edges of ``tck`` after ``trst_n`` rises, whatever the value
+of ``tms``.
 
 A ``clk`` reset alone clears the controller, every collar's repair register and
 ``repair_done``, and restarts the power-on sequence (section 11.5). While
 ``rst_n`` is low, ``pready`` is low, so no APB transfer completes, and every
-``func_busy`` is high. The first APB access after reset is served normally. A
-``tck`` reset alone returns the TAP to Test-Logic-Reset. The register side
-finishes any access it has accepted and discards the answer. After a reset of
-either domain the ``clk`` side ignores TAP requests until it has seen the
-request low.
+``func_busy`` is high. The first APB access after reset is served normally.
+
+The TAP is reset by ``trst_n`` and by the Test-Logic-Reset state. Either one
+returns the TAP to Test-Logic-Reset and cancels a TAP access that is still
+pending. If the ``clk`` side has already accepted that access, it finishes it
+and discards the answer, so a cancelled write can still take effect. A ``clk``
+reset alone leaves a pending TAP access pending (16.2). After a reset of
+either domain the ``clk`` side ignores a TAP request until it has seen the
+request low. A request raised before or during a ``clk`` reset is therefore
+never served, and one raised after the reset has ended is served normally.
 
 4. Registers
 ============
@@ -232,8 +240,19 @@ change nothing. ``pstrb`` selects the bytes written. APB transfers take one
 wait state (``pready`` in the second access cycle) or more.
 
 The APB slave and the TAP's register-access data register share the register
-file. When both present a request in the same cycle, APB is served first and
-the TAP request the cycle after.
+file, which serves one request per cycle in the order it takes them. When both
+present a request in the same cycle, APB is served first and the TAP request
+the cycle after. Two writes to one register from the two ports both take
+effect in the order they are served, so the later one wins. Of two CMD writes
+close together, the first reaches the scheduler first and the second is then
+handled by the rules of section 5.1. A second TEST, REPAIR, DIAG, LOAD or fuse
+command is therefore refused with ERROR.CMD while the first runs.
+
+A CMD write waits, with wait states on APB, while the previous command has not
+yet reached the scheduler (5.1), and idle-only writes are refused in that time
+as they are while BUSY is set. A read of FLOG_DATA for an entry below COUNT
+waits for the fail log, which adds wait states on APB and delays READY on the
+TAP.
 
 4.2 Map
 -------
@@ -385,8 +404,8 @@ The register map is given in the table below.
      - [9:0] NEXT: first blank record, [25:16] BAD: records ignored at the last sense.
 
 Memories beyond ``NC`` read as zero in ENABLE and MEM_STATUS, and their enable
-bits cannot be set. The FLOG registers read as zero and FLOG_CTRL ignores
-writes when ``FAIL_LOG_EN`` is 0, and FUSE_STATUS reads as zero when
+bits cannot be set. The FLOG registers read as zero and FLOG_CTRL and FLOG_PTR
+ignore writes when ``FAIL_LOG_EN`` is 0, and FUSE_STATUS reads as zero when
 ``FUSE_EN`` is 0. STATUS.RRF_READY is low from reset to the end of the clear
 pass and while an RRF_CMD access is in progress.
 
@@ -432,9 +451,16 @@ A write to CMD starts a command. The table below lists the opcodes.
 A command written while STATUS.BUSY is set is ignored and sets ERROR.CMD,
 except ABORT and, while stopped, RESUME. RESUME while not stopped sets
 ERROR.CMD. An unknown or refused opcode also
-sets ERROR.CMD. An ABORT while idle does nothing. BUSY is set from the cycle
-after the command write until the command ends. At every end IRQ.DONE is set.
-The power-on sequence (11.5) also holds BUSY.
+sets ERROR.CMD. An ABORT while idle does nothing.
+
+A command reaches the scheduler only when the sequencer's tables reflect every
+microcode write, which they do four cycles after a UC_OPS or UC_CTRL write. A
+CMD write that follows a microcode write by four cycles or fewer is therefore
+held in the register file, for at most four cycles. This covers a microcode
+write over one port followed at once by a command over the other. BUSY is set
+from the cycle after the command write, or after the command has been held,
+until the command ends. At every end IRQ.DONE is set. The power-on sequence
+(11.5) also holds BUSY.
 
 5.2 Scheduling
 --------------
@@ -629,17 +655,19 @@ history depth of 64 therefore never wraps onto an entry in flight.
 ------------------------
 
 An OP driven on a lane reaches the SRAM port of a collar at distance ``d``
-exactly ``4 + d`` cycles later. Consecutive OPs of one memory appear at the
+exactly ``3 + d`` cycles later. Consecutive OPs of one memory appear at the
 SRAM port on consecutive cycles, with no cycle without an OP except the
 programmed pauses, at element boundaries, direction reversals, loops and
 single-word memories alike.
 
 For one memory of N words under March C (11N operations), the run time is
-measured at the SRAM port. Let ``t0`` be the cycle in which the CMD write
-completes and ``t1`` the cycle of the last OP at the SRAM port. The overhead
-``t1 - t0 + 1 - 11N - (4 + d)`` must be at most 16 for every collar, distance
-and read latency. Because OPs are consecutive, the overhead is the start
-delay.
+measured from the command to the SRAM port. Let ``t0`` be the cycle in which
+the CMD write completes and ``t1`` the cycle of the last OP at the SRAM port.
+The overhead ``t1 - t0 + 1 - 11N`` must be at most 16 for every collar,
+distance and read latency. It includes any cycles in which the register file
+holds the command, the start of the slot and the ``3 + d`` cycles from the
+lane to the SRAM port. Because OPs are consecutive, the overhead is the number
+of cycles from ``t0`` to the first OP at the SRAM port.
 
 7. Microcode
 ============
@@ -713,6 +741,14 @@ both ``last`` and ``loop_en`` finishes its loop passes before the program
 ends. There is one loop
 counter per slot, so loops do not nest. A ``loop_to`` above ``e`` is taken as
 ``e``. The "any order" of the march notation is ascending.
+
+A looping pause of length zero is a pause element with ``loop_en`` set and a
+pause length of 0. In a valid program, the element after such a pause and its
+loop target, once every pause of length zero without ``loop_en`` is skipped,
+are never another looping pause of length zero. A loop target equal to the
+pause itself is allowed, and elements after the end of the program are not
+checked. TEST, REPAIR and DIAG written while the stored program breaks this
+rule are refused with ERROR.CMD and change nothing.
 
 7.3 Address order and scrambling
 --------------------------------
@@ -882,13 +918,19 @@ to 3, then column spares 0 to 3 (as spares 4 to 7). A field holds ``valid``,
 ``fused``, ``fresh`` and a 14-bit address (row address, or IO index). In the
 registers, RRF_DATA[i] holds spare ``2i`` in [15:0] and spare ``2i + 1`` in
 [31:16], each as [15] valid, [14] fused, [13:0] address, and RRF_FLAGS holds
-the fresh flags. After every ``clk`` reset a clear pass zeroes every word
-before any other requester is served.
+the fresh flags. After every ``clk`` reset a clear pass zeroes every word,
+one word per cycle in ascending collar ID.
 
-The file is one RAM with a fixed-priority arbiter, in this order: clear pass,
-fuse merge, RA2 result, distribution, scheduler, register access. A request
-waits while a higher one is served. Register access is refused while busy, so
-it never meets RA2 or the scheduler. RA2 results of two slots are written one
+The file is one RAM with an arbiter that serves its requesters in this order:
+clear pass, fuse merge, RA2 result, distribution, scheduler, register access.
+A request waits while a higher one is served, with two exceptions. During the
+clear pass only the fuse merge is served, and only on a word that the pass
+has already cleared, while the pass waits for that cycle. A register access
+that has waited 4 cycles is served ahead of every requester except the clear
+pass, so after the clear pass a register access is granted at most 4 cycles
+after its request. Register access is refused while busy, so in normal
+operation it never meets RA2, the scheduler or the fuse controller, and the
+bound takes no cycle from them. RA2 results of two slots are written one
 after the other in RA2's service order.
 
 11.2 Chain image
@@ -922,17 +964,17 @@ load starts and rises after a load whose four checks pass.
 11.4 Power-on load budget
 -------------------------
 
-The power-on sequence is: clear pass, fuse sense and merge (when ``FUSE_EN``),
-chain load. From the end of fuse sense (or of the clear pass without fuses) to
-``repair_done`` it takes at most 5,000 cycles with 256 collars and 72-bit
-images.
+The power-on sequence is: clear pass with the fuse sense and merge beside it
+(when ``FUSE_EN``), then the chain load. From the later of the end of the
+clear pass and the merge of the last sensed record to ``repair_done`` it takes
+at most 5,000 cycles with 256 collars and 72-bit images.
 
 11.5 Power-on sequence
 ----------------------
 
 After ``rst_n`` rises the controller runs the clear pass and, with the fuse
-controller present, senses and merges the fuses, then loads the chains. BUSY
-is held and commands are refused until the load ends.
+controller present, senses and merges the fuses at the same time (12.3), then
+loads the chains. BUSY is held and commands are refused until the load ends.
 
 12. Fuses
 =========
@@ -967,15 +1009,22 @@ below ``NC`` and its spare index is below the descriptor's spare count of its
 kind. Any other record that is not blank is bad. A bad record is ignored,
 counted in FUSE_STATUS.BAD and sets ERROR.FUSE, and the records after it are
 still read. This covers a record left half-programmed by a reset or power
-loss, because the marker is programmed first.
+loss, because the marker is programmed first. The address is not checked
+against the memory's rows or width, and the chain image keeps its low
+``row_bits`` or ``io_bits`` bits (11.2).
 
 12.2 Macro timing
 -----------------
 
 The macro returns a sensed record on ``efuse_rvalid`` at least one cycle after
-``efuse_sense``. A bit is programmed by holding ``efuse_prog`` for at least 16
-cycles with ``efuse_addr`` and ``efuse_bit`` stable. A shorter pulse may leave
-the bit blank. A programmed bit never returns to zero.
+``efuse_sense``. The controller keeps at most one sense outstanding, so the
+macro need not accept a sense before it has returned the previous one. A bit
+is programmed by holding ``efuse_prog`` for at least 16 cycles with
+``efuse_addr`` and ``efuse_bit`` stable. A shorter pulse may leave the bit
+blank. A programmed bit never returns to zero. ``efuse_prog`` and
+``efuse_sense`` are never high together, and ``efuse_prog`` is low while
+``rst_n`` is low. A ``clk`` reset must last longer than the sense latency, so
+that a sense cut by the reset has returned before the first sense after it.
 
 12.3 Sense and merge
 --------------------
@@ -989,25 +1038,34 @@ its fresh flag is cleared and its address is the record's. Records merge in
 index order, so a later valid record for the same spare replaces the earlier
 one.
 
-After every ``clk`` reset the sense runs beside the clear pass (11.1), and the
-chain load starts when both have ended. FUSE_SENSE runs the same sense on the
-current file contents, without a clear pass, and then reloads the chains. The
-command ends when the load ends.
+After every ``clk`` reset the sense starts in the first cycle after reset and
+runs beside the clear pass (11.1). A record whose word the pass has not yet
+cleared waits until it has. Later records queue behind it and the sense
+pauses while the queue is full, so the merge trails the sense by at most four
+records. The chain load starts when the clear pass has ended and the last
+sensed record has merged. FUSE_SENSE runs the same sense on the current file
+contents, without a clear pass, and then reloads the chains. The command ends
+when the load ends.
 
 12.4 Program
 ------------
 
-FUSE_PROG visits the collars in ascending ID and, in each, row spares 0 to 3
-and then column spares 0 to 3. For every spare that is valid and not fused it
-writes one record at FUSE_STATUS.NEXT. The record's 1 bits are programmed one
-at a time, the marker first and the others in ascending order, each with a
-pulse of exactly 16 cycles. The record is then sensed and compared. On a match
-the spare's fused flag is set and NEXT advances. On a mismatch NEXT still
-advances past the record, ERROR.FUSE is set and the command ends. When a spare
-is left to program and NEXT equals ``FUSE_RECORDS``, ERROR.FUSE is set and the
-command ends. A spare is marked fused only after its record has verified.
-FUSE_PROG with nothing to program ends at once. The fused flags are the only
-change to the repair register file, and no chain load follows.
+FUSE_PROG visits the collars in ascending ID and, in each, row spares 0 to
+``spare_rows - 1`` and then column spares 0 to ``spare_cols - 1`` of its
+descriptor. For every such spare that is valid and not fused it writes one
+record at FUSE_STATUS.NEXT, which the last sense has set. A valid spare beyond
+the descriptor's spares is not programmed, because its record would be bad at
+every sense. The record's 1 bits are programmed one at a time, the marker
+first and the others in ascending order, each with a pulse of exactly 16
+cycles and with ``efuse_prog`` low for at least one cycle between pulses. The
+record is then sensed and compared. On a match the spare's fused flag is set
+and NEXT advances. On a mismatch NEXT still advances past the record,
+ERROR.FUSE is set and the command ends. When a spare is left to program and
+NEXT equals ``FUSE_RECORDS``, ERROR.FUSE is set and the command ends. A spare
+is marked fused only after its record has verified. FUSE_PROG with nothing to
+program reads the file once, one word per cycle, and ends without a pulse.
+The fused flags are the only change to the repair register file, and no chain
+load follows.
 
 13. Errors
 ==========
@@ -1084,11 +1142,12 @@ stop.
 
 The fail count of a memory starts at zero when the memory starts and again at
 every RESUME. When the count reaches FLOG_CTRL.STOP_N (values above 96 are
-taken as 96), the slot stops issuing. Operations already issued are completed
-and their fails are logged and counted. STATUS.STOPPED is set once the results
-of every issued operation have reached the log, and BUSY stays set. If END has
-already been issued when the count reaches STOP_N, the memory completes
-normally and the command goes on.
+taken as 96), the slot stops issuing. The last OP is on the lane at most three
+cycles after the fail that reached STOP_N has returned to the slot (6.4).
+Operations already issued are completed and their fails are logged and
+counted. STATUS.STOPPED is set once the results of every issued operation
+have reached the log, and BUSY stays set. If END has been issued by the time
+the slot stops, the memory completes normally and the command goes on.
 
 RESUME is taken only while STOPPED is set. It clears STOPPED and the log, and
 the slot continues with the first operation it had not issued, at the same
@@ -1103,7 +1162,7 @@ END, sets the memory NOT_TESTED and ends the command.
 The log holds ``FLOG_DEPTH`` = 128 entries, enough for the 96th fail and one
 full round trip of fails after it. Entries are written in arrival order. A
 fail that arrives with 128 entries held is not logged and increments
-FLOG_STATUS.DROPPED. The log is read one entry at a time through FLOG_PTR and
+FLOG_STATUS.DROPPED. Clearing the log sets COUNT and DROPPED to zero. The log is read one entry at a time through FLOG_PTR and
 FLOG_DATA. A read of FLOG_DATA[6] increments FLOG_PTR, wrapping from 127 to
 0, so seven reads per entry dump the log in order. An entry at or above COUNT
 reads as zero. FLOG_DATA reads are refused with PSLVERR while BUSY is set and
@@ -1164,7 +1223,10 @@ listed below. Every other code selects BYPASS.
 REG_ACCESS shifts LSB first. On Update-DR with START set, the TAP starts one
 register access with the shifted fields, unless an access is still pending,
 in which case the update is ignored. Writes use all four byte strobes.
-Capture-DR loads the result of the last completed access.
+Capture-DR loads the result of the last completed access. An access is
+pending from its Update-DR until the TAP has seen the acknowledge of the
+``clk`` side fall again, and READY is low while it is pending.
+Test-Logic-Reset and ``trst_n`` clear the result to zero.
 
 .. list-table:: REG_ACCESS data register
    :header-rows: 1
@@ -1187,10 +1249,15 @@ Capture-DR loads the result of the last completed access.
 
 An access crosses to ``clk`` by a four-phase request and acknowledge through
 two-flop synchronizers. The address and data are held stable while the
-request is up, and the read data while the acknowledge is up. With ``tck`` at
-50 MHz and ``clk`` at 480 MHz an access completes well within the
-Run-Test/Idle cycles of one scan. A ``clk`` reset during an access leaves it
-pending, so READY stays low until Test-Logic-Reset or ``trst_n`` cancels it.
-A ``tck`` reset cancels the access on the TAP side, and the ``clk`` side
-finishes it and discards the answer.
+request is up, and the read data while the acknowledge is up. No other
+multi-bit signal crosses between the domains. With ``tck`` at 50 MHz and
+``clk`` at 480 MHz, an access that the register file answers without wait
+states is complete for a Capture-DR on the sixth rising edge of ``tck`` after
+the one that leaves Update-DR, or later. A scan that stays in Run-Test/Idle
+for four ``tck`` cycles before the next Capture-DR therefore captures READY.
+Wait states of the register file (4.1) add to this time.
 
+A ``clk`` reset during an access leaves it pending, so READY stays low until
+Test-Logic-Reset or ``trst_n`` cancels it. A ``tck`` reset cancels the access
+on the TAP side, and the ``clk`` side finishes it if it has already accepted
+it and discards the answer.

@@ -6,25 +6,25 @@ interface hmb_diag_if;
   import hmb_pkg::*;
 
   // scheduler to fail log and sequencer
-  logic                    arm;
-  logic                    resume;
+  logic                         arm;
+  logic                         resume;
 
   // register file to fail log
-  logic [  FLOG_CNT_W-1:0] stop_n;
+  logic        [FLOG_CNT_W-1:0] stop_n;
 
   // fail log to sequencer
-  logic                    stop;
+  logic                         stop;
 
   // sequencer to scheduler
-  logic                    stopped;
+  logic                         stopped;
 
   // register file read port of the log
-  logic                    rd_req;
-  logic [     FLOG_AW-1:0] rd_entry;
-  logic                    rd_valid;
-  flog_entry_t             rd_data;
-  logic [    FLOG_AW:0]    count;
-  logic [            15:0] dropped;
+  logic                         rd_req;
+  logic        [   FLOG_AW-1:0] rd_entry;
+  logic                         rd_valid;
+  flog_entry_t                  rd_data;
+  logic        [     FLOG_AW:0] count;
+  logic        [          15:0] dropped;
 
   modport sched(output arm, output resume, input stopped);
 

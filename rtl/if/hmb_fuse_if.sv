@@ -20,13 +20,7 @@ interface hmb_fuse_if;
   logic [FUSE_CNT_W-1:0] next_rec;
   logic [FUSE_CNT_W-1:0] bad_recs;
 
-  modport sched(
-      output sense_start,
-      output prog_start,
-      output abort,
-      input busy,
-      input done
-  );
+  modport sched(output sense_start, output prog_start, output abort, input busy, input done);
 
   modport fuse(
       input sense_start,

@@ -12,6 +12,9 @@ interface hmb_run_if;
   logic    [   BUDGET_W-1:0]               budget;
   logic                                    abort_stop_en;
 
+  // register port access to the repair register file in progress
+  logic                                    rrf_access;
+
   // scheduler to register file
   logic                                    busy;
   logic                                    stopped;
@@ -50,6 +53,7 @@ interface hmb_run_if;
       input enable,
       input budget,
       input abort_stop_en,
+      input rrf_access,
       output busy,
       output stopped,
       output done,

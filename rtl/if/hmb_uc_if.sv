@@ -11,8 +11,25 @@ interface hmb_uc_if;
   logic [      31:0] wdata;
   logic [      31:0] rdata;
   logic              ready;
+  logic              program_ok;
 
-  modport csr(output we, output elem, output word, output wdata, input rdata, input ready);
+  modport csr(
+      output we,
+      output elem,
+      output word,
+      output wdata,
+      input rdata,
+      input ready,
+      input program_ok
+  );
 
-  modport seq(input we, input elem, input word, input wdata, output rdata, output ready);
+  modport seq(
+      input we,
+      input elem,
+      input word,
+      input wdata,
+      output rdata,
+      output ready,
+      output program_ok
+  );
 endinterface

@@ -101,9 +101,22 @@ module hmb_ra2_eval
   // ===========================================================================
   // Ordering table lookup
   // ===========================================================================
-  assign next_round  = round + 1'b1;
-  assign first_entry = ORDER_ROM[rows_left][cols_left][0];
-  assign next_entry  = ORDER_ROM[rows_left][cols_left][next_round];
+  // The table is read as a sum of products over the spare codes. Indexed as
+  // one array it is inferred as a ROM above the flow's memory limit.
+  assign next_round = round + 1'b1;
+
+  always_comb begin
+    first_entry = '0;
+    next_entry  = '0;
+    for (int unsigned r = 0; r < SPARE_CODES; r++) begin
+      for (int unsigned c = 0; c < SPARE_CODES; c++) begin
+        if ((rows_left == SPARE_CNT_W'(r)) && (cols_left == SPARE_CNT_W'(c))) begin
+          first_entry = first_entry | ORDER_ROM[r][c][0];
+          next_entry  = next_entry | ORDER_ROM[r][c][next_round];
+        end
+      end
+    end
+  end
 
   // ===========================================================================
   // Ordering registers

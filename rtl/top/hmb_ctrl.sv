@@ -6,9 +6,9 @@ module hmb_ctrl
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-    parameter bit FAIL_LOG_EN = 1'b0,
-    parameter bit FUSE_EN     = 1'b0,
-    parameter bit TAP_EN      = 1'b0
+    parameter bit FAIL_LOG_EN = 1'b1,
+    parameter bit FUSE_EN     = 1'b1,
+    parameter bit TAP_EN      = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -70,7 +70,11 @@ module hmb_ctrl
   hmb_fuse_if fuse ();
   hmb_diag_if diag ();
 
-  assign busy = run.busy;
+  assign busy           = run.busy;
+
+  // The scheduler prepares RRF words while idle, so a register port access
+  // to the file must invalidate them.
+  assign run.rrf_access = rrf_csr.req;
 
   // ===========================================================================
   // Access unit
@@ -172,6 +176,9 @@ module hmb_ctrl
         .diag (diag.flog)
     );
   end else begin : g_no_flog
+    logic unused_flog;
+
+    assign unused_flog   = ^{diag.stop_n, diag.rd_req, diag.rd_entry};
     assign diag.stop     = 1'b0;
     assign diag.rd_valid = 1'b0;
     assign diag.rd_data  = '0;
@@ -241,6 +248,9 @@ module hmb_ctrl
         .efuse_bit   (efuse_bit)
     );
   end else begin : g_no_fuse
+    logic unused_fuse;
+
+    assign unused_fuse    = ^{fuse.sense_start, fuse.prog_start, fuse.abort};
     assign fuse.busy      = 1'b0;
     assign fuse.done      = 1'b0;
     assign fuse.sensed    = 1'b1;

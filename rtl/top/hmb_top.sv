@@ -6,9 +6,9 @@ module hmb_top
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-    parameter bit FAIL_LOG_EN = 1'b0,
-    parameter bit FUSE_EN     = 1'b0,
-    parameter bit TAP_EN      = 1'b0
+    parameter bit FAIL_LOG_EN = 1'b1,
+    parameter bit FUSE_EN     = 1'b1,
+    parameter bit TAP_EN      = 1'b1
 ) (
     // clock and reset
     input logic clk,
