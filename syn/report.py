@@ -1,0 +1,248 @@
+#!/usr/bin/env python3
+# =============================================================================
+# report.py : synthesis and timing summary of one build
+# =============================================================================
+
+import argparse
+import json
+import re
+import sys
+
+FLOP = re.compile(r"^(ASYNC_)?DFF")
+LATCH = re.compile(r"^D[HL]Lx")
+MACRO = re.compile(r"^fake")
+
+UNITS = [
+    ("collars", r"hmb_top\.g_collar\[\d+\]\.u_collar"),
+    ("test bus", r"hmb_top\.u_tbus"),
+    ("scheduler", r"hmb_top\.u_ctrl\.u_sched"),
+    ("sequencer, generators", r"hmb_top\.u_ctrl\.u_seq"),
+    ("RA1 slice {0}", r"hmb_top\.u_ctrl\.g_ra1\[(\d+)\]\.u_ra1"),
+    ("RA2", r"hmb_top\.u_ctrl\.u_ra2"),
+    ("repair register file", r"hmb_top\.u_ctrl\.u_rrf"),
+    ("distribution", r"hmb_top\.u_ctrl\.u_rdist"),
+    ("access", r"hmb_top\.u_ctrl\.(?:u_apb|u_csr|g_tap\.u_tap)"),
+    ("fuse", r"hmb_top\.u_ctrl\.g_fuse\.u_fuse"),
+    ("fail log", r"hmb_top\.u_ctrl\.g_flog\.u_flog"),
+]
+TOP_LEVEL = {"hmb_top", "hmb_top.u_ctrl"}
+
+
+class ReportError(Exception):
+    pass
+
+
+# =============================================================================
+# Flow statistics
+# =============================================================================
+def read_stat(path):
+    """Cell, flop, latch and macro counts and area of the flat netlist."""
+    stat_line = {
+        "wires": re.compile(r"^\d+\s+-\s+(public )?wire( bits)?s?$"),
+        "ports": re.compile(r"^\d+\s+-\s+port( bits)?s?$"),
+        "cells": re.compile(r"^(\d+)\s+(\S+)\s+cells$"),
+        "type": re.compile(r"^(\d+)\s+(\S+)\s+([A-Za-z]\w*)$"),
+        "area": re.compile(r"^Chip area for module '\\hmb_top': ([0-9.eE+]+)$"),
+        "frame": re.compile(r"^(\+-+.*|\|.*)$"),
+    }
+    result = {"flops": 0, "latches": 0, "macros": 0, "types": 0}
+    inside = False
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.strip()
+            if line == "=== hmb_top ===":
+                inside = True
+                continue
+            if not inside or not line:
+                continue
+            if stat_line["frame"].match(line) or stat_line["wires"].match(line):
+                continue
+            if stat_line["ports"].match(line):
+                continue
+            match = stat_line["cells"].match(line)
+            if match:
+                result["cells"] = int(match.group(1))
+                continue
+            match = stat_line["area"].match(line)
+            if match:
+                result["area"] = float(match.group(1))
+                inside = False
+                continue
+            match = stat_line["type"].match(line)
+            if match:
+                count, kind = int(match.group(1)), match.group(3)
+                result["types"] += count
+                if FLOP.match(kind):
+                    result["flops"] += count
+                elif LATCH.match(kind):
+                    result["latches"] += count
+                elif MACRO.match(kind):
+                    result["macros"] += count
+                continue
+            raise ReportError(f"{path}: unparsed line: {line}")
+    for key in ("cells", "area"):
+        if key not in result:
+            raise ReportError(f"{path}: no {key} figure")
+    if result["types"] != result["cells"]:
+        raise ReportError(f"{path}: cell types sum to {result['types']}, not {result['cells']}")
+    return result
+
+
+# =============================================================================
+# Timing
+# =============================================================================
+def read_timing(path):
+    patterns = {
+        "corner": re.compile(r"^corner (\S+)$"),
+        "wns": re.compile(r"^wns (-?[0-9.]+)$"),
+        "tns": re.compile(r"^tns (-?[0-9.]+)$"),
+        "failing": re.compile(r"^failing (\d+)$"),
+        "path": re.compile(r"^path (-?[0-9.]+) (\d+) (\S+) (\S+)$"),
+        "end": re.compile(r"^end$"),
+    }
+    result = {"paths": []}
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.rstrip("\n")
+            for key, pattern in patterns.items():
+                match = pattern.match(line)
+                if not match:
+                    continue
+                if key == "path":
+                    slack, depth, start, end = match.groups()
+                    result["paths"].append((float(slack), int(depth), start, end))
+                elif key == "end":
+                    result["end"] = True
+                else:
+                    result[key] = match.group(1)
+                break
+            else:
+                raise ReportError(f"{path}: unparsed line: {line}")
+    for key in ("corner", "wns", "tns", "failing", "end"):
+        if key not in result:
+            raise ReportError(f"{path}: no {key} section")
+    if not result["paths"]:
+        raise ReportError(f"{path}: no timing path")
+    if result["corner"] != "WC":
+        raise ReportError(f"{path}: timed at corner {result['corner']}, not WC")
+    return result
+
+
+# =============================================================================
+# Synthesis logs
+# =============================================================================
+def check_logs(read_log, synth_log):
+    """The marker removal ran, and flattening resolved no driver conflict."""
+    with open(read_log, encoding="utf-8") as handle:
+        removed = re.findall(r"^hmb: (\d+) undriven markers removed$", handle.read(), re.M)
+    if len(removed) != 1:
+        raise ReportError(f"{read_log}: no marker removal line")
+    with open(synth_log, encoding="utf-8") as handle:
+        conflicts = handle.read().count("Driver-driver conflict")
+    if conflicts:
+        raise ReportError(f"{synth_log}: {conflicts} driver conflicts")
+    return int(removed[0])
+
+
+# =============================================================================
+# Units
+# =============================================================================
+def unit_of(instance):
+    if instance in TOP_LEVEL:
+        return "top level"
+    for name, pattern in UNITS:
+        match = re.match(pattern + r"(\.|$)", instance)
+        if match:
+            return name.format(*match.groups()[:-1])
+    raise ReportError(f"instance {instance} belongs to no unit")
+
+
+def read_units(path):
+    with open(path, encoding="utf-8") as handle:
+        stat = json.load(handle)
+    modules = stat.get("modules")
+    if not modules:
+        raise ReportError(f"{path}: no module statistics")
+
+    names = {name.lstrip("\\") for name in modules}
+    units = {}
+    for name, entry in modules.items():
+        module = name.lstrip("\\")
+        instance = module.split("$", 1)[1] if "$" in module else module
+        own_cells = 0
+        own_flops = 0
+        child_area = 0.0
+        for kind, count in entry["num_cells_by_type"].items():
+            if kind in names:
+                child_area += count * modules["\\" + kind]["area"]
+                continue
+            own_cells += count
+            if FLOP.match(kind):
+                own_flops += count
+        unit = units.setdefault(unit_of(instance), [0, 0, 0.0])
+        unit[0] += own_cells
+        unit[1] += own_flops
+        unit[2] += entry["area"] - child_area
+    return units
+
+
+def unit_order(name):
+    for index, (label, _) in enumerate(UNITS):
+        if label == name:
+            return (index, 0)
+        if "{0}" in label and name.startswith(label.split("{")[0]):
+            return (index, int(name.rsplit(" ", 1)[1]))
+    return (len(UNITS), 0)
+
+
+# =============================================================================
+# Summary
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--stat", required=True)
+    parser.add_argument("--timing", required=True)
+    parser.add_argument("--units", required=True)
+    parser.add_argument("--read-log", required=True)
+    parser.add_argument("--synth-log", required=True)
+    parser.add_argument("--paths", type=int, default=10)
+    args = parser.parse_args()
+
+    try:
+        stat = read_stat(args.stat)
+        timing = read_timing(args.timing)
+        units = read_units(args.units)
+        markers = check_logs(args.read_log, args.synth_log)
+    except (OSError, ValueError, KeyError, ReportError) as error:
+        print(f"synth {args.build}: {error}", file=sys.stderr)
+        return 1
+
+    print(f"Build {args.build}")
+    print(f"  cells        {stat['cells']:>10}")
+    print(f"  flops        {stat['flops']:>10}")
+    print(f"  latches      {stat['latches']:>10}")
+    print(f"  macros       {stat['macros']:>10}")
+    print(f"  markers      {markers:>10}   undriven markers removed after reading")
+    print(f"  area (um2)   {stat['area']:>10.1f}")
+    print(f"  WNS (ps)     {float(timing['wns']):>10.1f}   slow corner, before placement")
+    print(f"  TNS (ps)     {float(timing['tns']):>10.1f}")
+    print(f"  failing      {timing['failing']:>10}   endpoints")
+    print()
+    print(f"  {'slack':>8} {'depth':>5}  startpoint -> endpoint")
+    for slack, depth, start, end in timing["paths"][: args.paths]:
+        print(f"  {slack:>8.1f} {depth:>5}  {start} -> {end}")
+    print()
+    print(f"  {'unit':<24} {'cells':>9} {'flops':>9} {'area (um2)':>11}")
+    total = [0, 0, 0.0]
+    for name in sorted(units, key=unit_order):
+        cells, flops, area = units[name]
+        total = [total[0] + cells, total[1] + flops, total[2] + area]
+        print(f"  {name:<24} {cells:>9} {flops:>9} {area:>11.1f}")
+    print(f"  {'sum (hierarchical run)':<24} {total[0]:>9} {total[1]:>9} {total[2]:>11.1f}")
+    print()
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

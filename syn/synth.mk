@@ -1,0 +1,46 @@
+# =============================================================================
+# synth.mk : OpenROAD flow synthesis and pre-placement timing
+# =============================================================================
+
+SYNTH_BUILDS := pnr full
+SYNTH_DIR    := $(BUILD_DIR)/synth
+SYNTH_CORES  := 3
+
+# Synthesis runs with the option units enabled, whatever the top defaults.
+SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	WORK_HOME=$(CURDIR)/$(SYNTH_DIR) \
+	HMB_SYNTH=$* \
+	NUM_CORES=$(SYNTH_CORES)
+
+SYNTH_OUT = $(SYNTH_DIR)/hmb_$*
+
+.PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
+
+synth: $(addprefix synth-,$(SYNTH_BUILDS))
+	@for build in $(SYNTH_BUILDS); do cat $(SYNTH_DIR)/hmb_$$build/summary.txt; done
+
+# A failing step prints the end of its log, and the summary fails on any
+# missing section or unparsed line.
+$(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+	@mkdir -p $(SYNTH_OUT)
+	@echo "synth $*: netlist"
+	@TMPDIR=/tmp $(SYNTH_FLOW) synth > $(SYNTH_OUT)/flow.log 2>&1 \
+		|| (tail -n 30 $(SYNTH_OUT)/flow.log; exit 1)
+	@echo "synth $*: timing"
+	@HMB_TIMING_REPORT=$(CURDIR)/$(SYNTH_OUT)/timing.txt $(SYNTH_FLOW) run \
+		RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hmb_timing \
+		> $(SYNTH_OUT)/timing.log 2>&1 \
+		|| (tail -n 30 $(SYNTH_OUT)/timing.log; exit 1)
+	@echo "synth $*: units"
+	@HMB_UNITS_REPORT=$(CURDIR)/$(SYNTH_OUT)/units.json TMPDIR=/tmp $(SYNTH_FLOW) run-yosys \
+		RUN_YOSYS_ARGS="-c $(CURDIR)/syn/units.tcl" > $(SYNTH_OUT)/units.log 2>&1 \
+		|| (tail -n 30 $(SYNTH_OUT)/units.log; exit 1)
+	@$(HOST_PY) syn/report.py --build $* \
+		--stat $(SYNTH_DIR)/reports/asap7/hmb_$*/base/synth_stat.txt \
+		--timing $(SYNTH_OUT)/timing.txt \
+		--units $(SYNTH_OUT)/units.json \
+		--read-log $(SYNTH_DIR)/logs/asap7/hmb_$*/base/1_1_yosys_canonicalize.log \
+		--synth-log $(SYNTH_DIR)/logs/asap7/hmb_$*/base/1_2_yosys.log \
+		> $(SYNTH_OUT)/summary.txt
