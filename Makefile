@@ -20,7 +20,11 @@ VERIBLE    := verible-verilog-format
 # The generated build packages follow the generator's layout, not Verible's.
 FORMAT_SOURCES = $(sort $(filter-out rtl/build/%,$(shell find rtl -name '*.sv')))
 
-TEST_CMD   = $(PYTHON) -m pytest dv
+# One pytest worker per test file where pytest-xdist is installed
+TEST_FILES   = $(wildcard dv/model/test_*.py dv/tests/test_*.py dv/units/*/test_*.py)
+TEST_WORKERS = $(shell $(PYTHON) -c "import xdist" > /dev/null 2>&1 && \
+                 echo "-n $(words $(TEST_FILES)) --dist loadfile")
+TEST_CMD     = $(PYTHON) -m pytest $(TEST_WORKERS) dv/tests dv/model dv/units
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
@@ -78,7 +82,11 @@ $(ELAB): elab-%:
 # -----------------------------------------------------------------------------
 # Test
 # -----------------------------------------------------------------------------
+# Builds and simulators take their slots from make's job server, or from
+# HMB_JOBS slots of their own without one.
 test:
+	@$(PYTHON) -c "import xdist" 2> /dev/null || \
+	  echo "pytest-xdist is not installed, so the test files run one after another"
 	$(TEST_CMD)
 
 venv: $(VENV)/.installed
@@ -93,4 +101,5 @@ clean:
 
 # Testbench makefiles set TEST_CMD or add their own targets.
 -include $(wildcard dv/*.mk)
+-include dv/formal/formal.mk
 -include $(wildcard syn/*.mk)

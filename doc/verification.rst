@@ -289,16 +289,123 @@ runs.
 8. Mutants
 ==========
 
-``dv/mutants/draw.py`` draws 30 RTL lines once with ``shuf`` on a fixed random
-source across the units' file lists, 15 in control logic and 15 in data
-logic, and picks each line's fault from a fixed list of operators (comparison,
-logical and bitwise operator swaps, plus and minus, constant bits, dropped
-negation, negated condition). The table ``dv/mutants/mutants.csv`` holds the
-id, file, line, group, operator, old text, new text and the catching test of
-each mutant. Its rows are deliberate test bugs. They are applied only to
-copies of the repository and never switched into the product.
+The mutants are one-line faults in the RTL. They are drawn by
+``dv/mutants/draw.py`` into ``dv/mutants/mutants.csv``, whose rows are
+deliberate test bugs. A mutant is applied only to a copy of the repository
+and never switched into the product. The verdicts are recorded in
+``dv/mutants/results.rst``.
 
-``make mutants`` runs ``dv/mutants/run.py``, which copies the repository into
-``build/mutants/<id>``, applies the row, elaborates the copy and runs the
-row's test. A failing test kills the mutant. A mutant that does not build and
-a run past the wall-clock limit are not kills, and neither is a failure of a test that already fails on the unmutated copy.
+8.1 Table
+---------
+
+The draw takes RTL lines with ``shuf`` on a fixed random source from the
+units' file lists, half in control logic and half in data logic, and picks
+each line's fault from a fixed list of operators (comparison, logical and
+bitwise operator swaps, plus and minus, constant bits, dropped negation,
+negated condition). A row holds the id, file, line, group, operator, old
+text, new text and catching test. The first draw took 30 lines from ten
+units. A later draw added three rows each for the fuse controller, the fail
+log and the TAP, limited to their files with ``--only``.
+
+Later draws only add rows, and a new row takes the id after the highest in
+the table. A row leaves the table only when its line is gone or its mutated
+copy does not build. The catching test of a row is the smallest test known to
+kill it, on a unit bench where the unit has one, because a unit bench builds
+in a fraction of the time of the top level.
+
+8.2 Runs
+--------
+
+``make mutants`` runs ``dv/mutants/run.py`` on the whole table, and
+``make mutants-ci`` on the rows with a kill on record. The row tests first run
+on an unmutated copy of the checkout. A test that fails there kills nothing,
+and its rows are not run. Each mutant is then applied to a copy of the
+unmutated copy, and its row's test runs there under pytest with a wall-clock
+limit (``--timeout``, 1,200 s by default).
+
+The RTL moves under the table as the units change. The line of a row is used
+where its number still holds the row's text. Otherwise it is followed from the
+commit that holds the row to the present file by a line diff that ignores
+spacing, or found by its text where that text occurs once. A line found
+neither way is gone.
+
+The verdicts are listed below.
+
+.. list-table:: Mutant verdicts
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The test failed on a check, including an assertion checker and the
+       cocotb simulation-time limit.
+   * - survived
+     - The test passed on the mutant.
+   * - build error
+     - The mutated copy does not build. The row leaves the table.
+   * - line gone
+     - The row's line is no longer in the RTL. The row leaves the table.
+   * - time-out
+     - The wall-clock limit was reached. This is not a kill.
+   * - test error
+     - The test stopped on something other than a failed check, such as an
+       import error. This is not a kill.
+   * - baseline fails
+     - The test fails on the unmutated copy, so the row was not run.
+
+8.3 Builds
+----------
+
+A mutant model is built at Verilator ``-O1`` with the C++ compiler at ``-O0``
+and without tracing, which keeps the short catching tests fast
+(``HMB_VERILATOR_OPT``, ``HMB_COMPILER_OPT``). A mutated copy starts from
+copies of the unmutated models (``HMB_MODEL_SEED``). Verilator writes every
+C++ file again, and the runner gives each file whose content did not change
+its old time, so that make compiles only the files holding the mutated logic
+and links again. A fault that changes no variable of the model recompiles one
+to ten of the 165 C++ files of the test build. A fault that removes or adds a
+variable changes the model header, and then every file is compiled again.
+
+9. Continuous Integration
+=========================
+
+``.ci/run`` checks the tools and runs the lint, elab, test and mutants-ci
+targets from a clean clone. The four targets run at once and take their slots
+from one make job server of ``HMB_JOBS`` slots (the number of CPUs by
+default), so that lint and elaboration runs, Verilator builds and simulators
+together never exceed it. Lint and elab start first, and test and mutants-ci
+start once the Python environment is built.
+
+9.1 Models
+----------
+
+``hmb_env.sim_build`` builds each Verilator model once per build folder and
+shares it with every test that asks for it. Two requests share a model when
+they name the same top, sources, file lists, build options and parameter
+values, where a parameter passed at its default value counts as absent. The
+models are kept in ``build/sim/models/<top>-<hash>``. The test build with
+every option on serves ``test_top.py``, ``test_fuse.py``, ``test_tap.py`` and
+``test_diag.py``, the test build with the options off serves their
+absent-option cases, and the load build serves the power-on tests.
+
+A model is rebuilt when its build options or the content of a file that
+Verilator read have changed, and only the C++ files that the change reached
+are compiled again (section 8.3). Regression models are built at Verilator
+``-O2`` with the C++ compiler at ``-O1``.
+
+9.2 Test Workers
+----------------
+
+``make test`` runs one pytest worker per test file (pytest-xdist with
+``--dist loadfile``), so that the builds and simulations of every file start
+together and the job server bounds them. A worker that needs a model being
+built by another worker waits for it. Without pytest-xdist the files run one
+after another.
+
+9.3 Run Time
+------------
+
+The last measured CI run, before the changes of this section, took 46
+minutes (lint 156 s, test 1,129 s, elab 348 s and four mutants 822 s, one
+after another). The CI has not yet been timed on a clean clone with the
+targets in parallel and the shared models.

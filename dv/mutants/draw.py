@@ -9,11 +9,14 @@ rtl/<unit>/<unit>.f) that at least one operator below can change. They are
 split into control and data lines, and `shuf` with a fixed random source
 draws half of the mutants from each group. Each line's operator is chosen by
 the same seed from the operators that apply to it, in the fixed order of
-OPERATORS. Later draws only add rows: rows already in the table keep their id.
+OPERATORS. Later draws only add rows: rows already in the table keep their id,
+and a new row takes the next id after the highest in the table. A later draw
+for units added since can be limited to their files with --only.
 """
 
 import argparse
 import csv
+import fnmatch
 import hashlib
 import pathlib
 import random
@@ -23,7 +26,8 @@ import tempfile
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-UNITS = ["collar", "tbus", "seq", "agen", "sched", "ra1", "ra2", "rrf", "rdist", "access"]
+UNITS = ["collar", "tbus", "seq", "agen", "sched", "ra1", "ra2", "rrf", "rdist", "access",
+         "fuse", "flog"]
 SEED = "haast-mbisr-mutants"
 
 # =============================================================================
@@ -59,14 +63,17 @@ SKIP = re.compile(
     r"assert|cover|assume|property|endproperty|\$|begin|end\b|default:|for \()")
 
 
-def unit_files():
+def unit_files(only=()):
     files = []
     for unit in UNITS:
         listing = ROOT / "rtl" / unit / (unit + ".f")
         for line in listing.read_text().split():
             path = ROOT / line
-            if path.suffix == ".sv" and not path.name.endswith("_pkg.sv"):
-                files.append(path)
+            if path.suffix != ".sv" or path.name.endswith("_pkg.sv"):
+                continue
+            if only and not any(fnmatch.fnmatch(line, pattern) for pattern in only):
+                continue
+            files.append(path)
     return files
 
 
@@ -74,9 +81,9 @@ def operators_for(text):
     return [op for op in OPERATORS if re.search(op[1], text)]
 
 
-def candidates():
+def candidates(only=()):
     control, data = [], []
-    for path in unit_files():
+    for path in unit_files(only):
         in_comment = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
             stripped = text.strip()
@@ -119,23 +126,36 @@ def shuf(lines, count, seed):
 # =============================================================================
 # Catching tests
 # =============================================================================
+# A unit bench where the unit has one, since it builds in a fraction of the
+# time of the top level
 TOP = "dv/tests/test_top.py::test_top[%s]"
 CATCHER = {
-    "collar": TOP % "end_to_end_repair",
-    "tbus": TOP % "march_c_every_collar",
-    "seq": TOP % "algorithm_table",
-    "agen": TOP % "algorithm_table",
+    "collar": "dv/units/collar/test_collar.py::test_collar_unit",
+    "tbus": "dv/units/collar/test_tbus.py::test_tbus_unit",
+    "seq": "dv/units/seq/test_seq.py::test_seq",
+    "agen": "dv/units/seq/test_seq.py::test_seq",
     "sched": TOP % "slots_and_budget",
-    "ra1": TOP % "fail_attribution",
-    "ra2": TOP % "fail_attribution",
+    "ra1": "dv/units/ra/test_ra.py::test_ra_bench",
+    "ra2": "dv/units/ra/test_ra.py::test_ra_bench",
     "rrf": TOP % "end_to_end_repair",
     "rdist": TOP % "end_to_end_repair",
     "access": TOP % "smoke",
+    "fuse": "dv/tests/test_fuse.py::test_fuse[fuse_field_repair]",
+    "flog": "dv/units/seq/test_seq.py::test_seq",
+    "tap": "dv/tests/test_tap.py::test_tap[tap_registers]",
 }
+
+
+BENCHES = ("collar", "tbus", "seq", "agen", "ra1", "ra2", "flog")
 
 
 def catcher(file, text):
     """The test expected to catch a mutant of this line."""
+    unit = pathlib.Path(file).parts[1]
+    if unit in BENCHES:
+        return CATCHER[unit]
+    if pathlib.Path(file).name.startswith("hmb_tap"):
+        return CATCHER["tap"]
     if re.search(r"abort|stop", text, re.IGNORECASE):
         return TOP % "abort_and_commands"
     if re.search(r"budget|weight", text, re.IGNORECASE):
@@ -144,7 +164,7 @@ def catcher(file, text):
         return TOP % "fail_attribution"
     if re.search(r"RRF|rrf", text):
         return TOP % "end_to_end_repair"
-    return CATCHER[pathlib.Path(file).parts[1]]
+    return CATCHER[unit]
 
 
 def mutate(text, operator):
@@ -156,6 +176,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default=SEED)
+    parser.add_argument("--only", nargs="*", default=[],
+                        help="file patterns (rtl/fuse/*) the draw is limited to")
     args = parser.parse_args()
 
     rows = []
@@ -164,13 +186,13 @@ def main():
             rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in rows}
 
-    control, data = candidates()
+    control, data = candidates(args.only)
     half = args.count // 2
     drawn = [(item, "control") for item in shuf(control, half, args.seed + "/control")]
     drawn += [(item, "data") for item in shuf(data, args.count - half, args.seed + "/data")]
 
     rng = random.Random(args.seed)
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for item, group in drawn:
         file, line = item.rsplit(":", 1)
         if (file, line) in taken:

@@ -4,168 +4,289 @@
 # =============================================================================
 """Run the mutants of dv/mutants/mutants.csv.
 
-Each mutant is applied to its own copy of the repository under
-build/mutants/<id>, and the row's test runs there under pytest with a
-wall-clock limit. A failing test kills the mutant unless the copy does not
-elaborate, which is a build error. A time-out is not a kill. The tests also
-run once on an unmutated copy, and a test that fails there kills nothing.
+The row tests first run on an unmutated copy of the checkout. Each mutant is
+then applied to a copy of its own and its row's test runs there, starting from
+copies of the unmutated models, so that only the C++ files the change reached
+are compiled again. A failing test kills the mutant. A test that fails on the
+unmutated copy kills nothing, and its rows are not run.
 """
 
 import argparse
 import concurrent.futures
+import contextlib
 import csv
+import difflib
 import os
 import pathlib
+import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
-WORK = ROOT / "build" / "mutants"
+BUILD = pathlib.Path(os.environ.get("HMB_BUILD", ROOT / "build")).resolve()
+WORK = BUILD / "mutants"
+
+# A model per mutant: Verilator still optimizes, the C++ compiler does not
+VERILATOR_OPT = "-O1"
+COMPILER_OPT = "-O0"
+
+VERDICTS = ("killed", "survived", "build error", "time-out", "test error", "line gone",
+            "baseline fails")
 
 
-def ignore(folder, names):
-    """Skip version control, caches and the top-level build folder."""
-    skip = {name for name in names if name in (".git", "__pycache__") or name.endswith(".pyc")}
-    if pathlib.Path(folder).resolve() == ROOT and "build" in names:
-        skip.add("build")
-    return skip
-
-
+# =============================================================================
+# Table
+# =============================================================================
 def load_rows():
     with TABLE.open() as handle:
         return list(csv.DictReader(line for line in handle if not line.startswith("#")))
 
 
-def apply(row, copy):
+def git(*args):
+    result = subprocess.run(["git", *args], cwd=ROOT, capture_output=True, text=True)
+    return result.stdout if result.returncode == 0 else None
+
+
+def row_commit(row):
+    """The oldest commit holding the row as it reads now, or None."""
+    text = ",".join([row["id"], row["file"], row["line"]]) + ","
+    found = git("log", "--format=%H", "--reverse", "-S", text, "--", str(TABLE.relative_to(ROOT)))
+    return found.split()[0] if found and found.split() else None
+
+
+def same(text, old):
+    """Equal apart from spacing, which formatting changes with the neighbours."""
+    return text.split() == old.split()
+
+
+def locate(row):
+    """Line number of the row's text in the present checkout and how it was
+    found: at its line, followed from the row's commit, or by its text alone."""
+    path = ROOT / row["file"]
+    lines = path.read_text().split("\n") if path.exists() else []
+    number = int(row["line"])
+    if number <= len(lines) and same(lines[number - 1], row["old"]):
+        return number, "at its line"
+
+    commit = row_commit(row)
+    then = git("show", "%s:%s" % (commit, row["file"])) if commit else None
+    if then is not None:
+        before = then.split("\n")
+        if number <= len(before) and same(before[number - 1], row["old"]):
+            matcher = difflib.SequenceMatcher(None, [" ".join(line.split()) for line in before],
+                                              [" ".join(line.split()) for line in lines],
+                                              autojunk=False)
+            for tag, low, high, new_low, _ in matcher.get_opcodes():
+                if tag == "equal" and low <= number - 1 < high:
+                    return new_low + number - low, "moved"
+
+    matches = [index + 1 for index, text in enumerate(lines) if same(text, row["old"])]
+    if len(matches) == 1:
+        return matches[0], "moved"
+    return None, "gone"
+
+
+def apply(copy, row, number):
     path = copy / row["file"]
     lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
-        return False
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+    text = lines[number - 1]
+    lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
     path.write_text("\n".join(lines))
-    return True
 
 
-def lint(copy):
-    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-               "-f", "rtl/hmb_test.f", "-f", "rtl/hmb_sva.f",
-               "dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
-               "dv/tb/hmb_tb_top.sv",
-               "--top-module", "hmb_tb_top"]
-    return subprocess.Popen(command, cwd=copy, stdout=subprocess.DEVNULL,
-                            stderr=subprocess.DEVNULL)
+# =============================================================================
+# Runs
+# =============================================================================
+def fresh_copy(name, source=ROOT):
+    """A copy without version control, caches and the build folder."""
+    def ignore(folder, names):
+        skip = {name for name in names
+                if name in (".git", "__pycache__") or name.endswith(".pyc")}
+        if pathlib.Path(folder).resolve() == source.resolve() and "build" in names:
+            skip.add("build")
+        return skip
+
+    copy = WORK / name
+    if copy.exists():
+        shutil.rmtree(copy)
+    shutil.copytree(source, copy, ignore=ignore)
+    return copy
 
 
-def run_test(copy, test, timeout):
-    """pytest of one test in a copy: returns (passed, output) or None on time-out."""
+def environment(copy, seed=None):
+    env = dict(os.environ)
+    env.update(HMB_BUILD=str(copy / "build"), HMB_VERILATOR_OPT=VERILATOR_OPT,
+               HMB_COMPILER_OPT=COMPILER_OPT, PYTHONDONTWRITEBYTECODE="1")
+    env.pop("HMB_MODEL_SEED", None)
+    if seed:
+        env["HMB_MODEL_SEED"] = str(seed)
+    return env
+
+
+RUNNING = set()
+
+
+def stop(number, frame):
+    """Take every test run down with this one, simulators included."""
+    for process in list(RUNNING):
+        with contextlib.suppress(ProcessLookupError):
+            os.killpg(process.pid, signal.SIGKILL)
+    sys.exit(128 + number)
+
+
+def pytest(copy, tests, timeout, seed=None):
+    """pytest in a copy: (exit status, output), status None on time-out. The
+    whole process group goes on a time-out."""
+    command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-p", "no:xdist",
+               "-q", "-rA", *tests]
+    process = subprocess.Popen(command, cwd=copy, env=environment(copy, seed),
+                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                               start_new_session=True)
+    RUNNING.add(process)
     try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-x", "-q", test],
-                                cwd=copy, capture_output=True, text=True, timeout=timeout)
+        output, _ = process.communicate(timeout=timeout)
     except subprocess.TimeoutExpired:
-        return None
-    return result.returncode == 0, result.stdout + result.stderr
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        return None, output
+    finally:
+        RUNNING.discard(process)
+    return process.returncode, output
+
+
+def failed_on_checks(output):
+    """Every failure is a failed check, not a crash of the runner."""
+    failures = [line for line in output.splitlines()
+                if re.match(r"(FAILED|ERROR) \S+\.py\b", line)]
+    return bool(failures) and all(" - AssertionError" in line for line in failures)
+
+
+def build_failed(copy):
+    return sorted((copy / "build" / "sim" / "models").glob("*/failed"))
 
 
 def baseline(tests, timeout):
-    """Run every test once, in one pytest session, on an unmutated copy."""
-    copy = WORK / "baseline"
-    if copy.exists():
-        shutil.rmtree(copy)
-    shutil.copytree(ROOT, copy, ignore=ignore)
-    try:
-        result = subprocess.run([sys.executable, "-m", "pytest", "-q", "-rA"] + sorted(tests),
-                                cwd=copy, capture_output=True, text=True, timeout=timeout)
-        output = result.stdout
-    except subprocess.TimeoutExpired:
-        output = ""
-    (WORK / "baseline.log").write_text(output)
-    verdicts = {test: ("PASSED " + test) in output for test in tests}
-    for test in sorted(tests):
-        print("baseline %-8s %s" % ("passes" if verdicts[test] else "FAILS", test), flush=True)
+    """Every row test once on the unmutated copy; returns test -> passed."""
+    copy = fresh_copy("baseline")
+    verdicts = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(tests))) as pool:
+        futures = {test: pool.submit(pytest, copy, [test], timeout) for test in sorted(tests)}
+        for test, future in futures.items():
+            status, output = future.result()
+            verdicts[test] = status == 0 and ("PASSED " + test) in output
+            (WORK / ("baseline-%s.log" % slug(test))).write_text(output)
+            print("baseline %-7s %s" % ("passes" if verdicts[test] else "FAILS", test),
+                  flush=True)
     return verdicts
 
 
-def run_one(row, timeout, keep):
-    copy = WORK / row["id"]
-    if copy.exists():
-        shutil.rmtree(copy)
-    shutil.copytree(ROOT, copy, ignore=ignore)
-    start = time.time()
-    checker = None
-    try:
-        if not apply(row, copy):
-            return row, "line changed", 0.0
+def slug(test):
+    return "".join(char if char.isalnum() else "_" for char in test.split("/")[-1])
 
-        # Elaboration check runs beside the test and is only consulted on a failure.
-        checker = lint(copy)
-        outcome = run_test(copy, row["test"], timeout)
-        if outcome is None:
-            return row, "time-out", time.time() - start
-        passed, output = outcome
-        (copy / "mutant.log").write_text(output)
-        if passed:
-            return row, "survived", time.time() - start
-        if checker.wait() != 0:
-            return row, "build error", time.time() - start
-        if "no tests ran" in output or "ERROR collecting" in output:
-            return row, "test error", time.time() - start
-        return row, "killed", time.time() - start
+
+def run_one(row, number, timeout, keep):
+    start = time.time()
+    # Copied from the unmutated copy, so that RTL edits made in the checkout
+    # during the run reach neither
+    copy = fresh_copy(row["id"], WORK / "baseline")
+    try:
+        apply(copy, row, number)
+        status, output = pytest(copy, [row["test"]], timeout,
+                                seed=WORK / "baseline" / "build" / "sim" / "models")
+        (WORK / (row["id"] + ".log")).write_text(output)
+        if status is None:
+            verdict = "time-out"
+        elif build_failed(copy):
+            verdict = "build error"
+        elif status == 0:
+            verdict = "survived"
+        elif status == 1 and failed_on_checks(output):
+            verdict = "killed"
+        else:
+            verdict = "test error"
+        return verdict, time.time() - start
     finally:
-        if checker and checker.poll() is None:
-            checker.kill()
-            checker.wait()
-        if not keep and copy.exists():
-            log = copy / "mutant.log"
-            if log.exists():
-                shutil.copy(log, WORK / (row["id"] + ".log"))
+        if not keep:
             shutil.rmtree(copy, ignore_errors=True)
 
 
+# =============================================================================
+# Main
+# =============================================================================
 def main():
+    global WORK
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
-    parser.add_argument("-j", "--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per mutant")
+    parser.add_argument("-j", "--jobs", type=int, default=3, help="mutants at a time")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
-    parser.add_argument("--no-baseline", action="store_true",
-                        help="skip the unmutated runs (their results are then assumed)")
+    parser.add_argument("--work", type=pathlib.Path, default=WORK,
+                        help="folder of the copies, one per run at a time")
     args = parser.parse_args()
+    WORK = args.work.resolve()
 
     rows = load_rows()
     if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            parser.error("no such rows: %s" % ", ".join(sorted(unknown)))
         rows = sorted((row for row in rows if row["id"] in args.ids),
                       key=lambda row: args.ids.index(row["id"]))
     WORK.mkdir(parents=True, exist_ok=True)
-    results = []
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+
+    # Builds and simulators of every copy share one set of job slots
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import hmb_env
+    hmb_env.share_job_server()
+
+    results = {}
+    located = {}
+    for row in rows:
+        number, how = locate(row)
+        if number is None:
+            results[row["id"]] = ("line gone", 0.0)
+        else:
+            located[row["id"]] = number
+            if how != "at its line":
+                print("%-4s %s:%s moved to line %d" % (row["id"], row["file"], row["line"],
+                                                      number), flush=True)
+
+    runnable = [row for row in rows if row["id"] in located]
+    passing = baseline({row["test"] for row in runnable}, args.timeout)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = None
-        if not args.no_baseline:
-            base = pool.submit(baseline, {row["test"] for row in rows}, args.timeout)
-        futures = [pool.submit(run_one, row, args.timeout, args.keep) for row in rows]
-        for future in concurrent.futures.as_completed(futures):
-            row, verdict, seconds = future.result()
-            results.append((row, verdict))
-            print("%-4s %-12s %5.0f s  %s:%s  %s" % (row["id"], verdict, seconds, row["file"],
-                                                    row["line"], row["test"]), flush=True)
-        verdicts = base.result() if base else {}
+        futures = {}
+        for row in runnable:
+            if passing[row["test"]]:
+                futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
+                                                 args.timeout, args.keep)
+            else:
+                results[row["id"]] = ("baseline fails", 0.0)
+        for row in runnable:
+            if row["id"] in futures:
+                results[row["id"]] = futures[row["id"]].result()
+                verdict, seconds = results[row["id"]]
+                print("%-4s %-12s %5.0f s  %s:%s  %s" % (
+                    row["id"], verdict, seconds, row["file"], located[row["id"]], row["test"]),
+                    flush=True)
 
-    # A test that fails unmutated kills nothing
-    results = [(row, "baseline fails" if not verdicts.get(row["test"], True) else verdict)
-               for row, verdict in results]
-    results = [(row["id"], verdict) for row, verdict in results]
-
-    killed = sum(1 for _, verdict in results if verdict == "killed")
-    print("%d of %d mutants killed" % (killed, len(results)))
     with (WORK / "summary.csv").open("w") as handle:
-        handle.write("id,verdict\n")
-        for ident, verdict in sorted(results):
-            handle.write("%s,%s\n" % (ident, verdict))
-    return 0 if killed == len(results) else 1
+        handle.write("id,verdict,seconds,line\n")
+        for row in rows:
+            verdict, seconds = results[row["id"]]
+            handle.write("%s,%s,%.0f,%s\n" % (row["id"], verdict, seconds,
+                                              located.get(row["id"], "")))
+
+    counts = {verdict: sum(1 for item in results.values() if item[0] == verdict)
+              for verdict in VERDICTS}
+    print(", ".join("%d %s" % (count, verdict) for verdict, count in counts.items() if count))
+    run = [item for item in results.values() if item[0] != "baseline fails"]
+    return 0 if run and all(item[0] == "killed" for item in run) else 1
 
 
 if __name__ == "__main__":

@@ -18,86 +18,142 @@ module hmb_efuse_model #(
   input  logic              prog,
   input  logic [4:0]        prog_bit,
 
-  // preload and checks
+  // preload, fault injection and backdoor read
   input  logic              preload_we,
+  input  logic              preload_stuck,
   input  logic [ADDR_W-1:0] preload_addr,
   input  logic [31:0]       preload_data,
-  output logic [7:0]        error_count
+  input  logic [ADDR_W-1:0] peek_addr,
+  output logic [31:0]       peek_data,
+  output logic [31:0]       peek_stuck,
+
+  // checks
+  output logic [7:0]        error_count,
+  output logic [7:0]        short_count,
+  output logic [15:0]       blow_count
 );
 
+  localparam int unsigned LAT = (SENSE_LAT < 1) ? 1 : SENSE_LAT;
+
   // ===========================================================================
-  // Fuse array
+  // Fuse array and stuck-at-0 masks
   // ===========================================================================
-  // Blank fuses read zero, so the array is cleared once at time zero. Only
-  // programming and preload change it afterwards.
+  // Blank fuses read zero, so both arrays are cleared once at time zero.
+  // Afterwards only programming, preload and fault injection change them.
   logic [31:0] fuses [RECORDS];
+  logic [31:0] stuck [RECORDS];
 
   initial begin
     for (int i = 0; i < RECORDS; i++) begin
       fuses[i] = '0;
+      stuck[i] = '0;
     end
   end
+
+  assign peek_data  = (int'(peek_addr) < RECORDS) ? fuses[peek_addr] : 32'h0;
+  assign peek_stuck = (int'(peek_addr) < RECORDS) ? stuck[peek_addr] : 32'h0;
 
   // ===========================================================================
   // Sense
   // ===========================================================================
-  logic [SENSE_LAT-1:0] sense_pipe;
-  logic [ADDR_W-1:0]    sense_addr [SENSE_LAT];
+  // Outside its valid cycle rdata carries noise, so a controller that samples
+  // one cycle early or late reads a wrong record.
+  logic [LAT-1:0]    sense_pipe;
+  logic [ADDR_W-1:0] sense_addr [LAT];
+  logic [31:0]       noise_q;
 
   always @(posedge clk) begin
-    sense_pipe    <= {sense_pipe[SENSE_LAT-2:0], sense};
+    sense_pipe[0] <= sense;
     sense_addr[0] <= addr;
-    for (int s = 1; s < SENSE_LAT; s++) begin
+    for (int s = 1; s < LAT; s++) begin
+      sense_pipe[s] <= sense_pipe[s-1];
       sense_addr[s] <= sense_addr[s-1];
+    end
+    noise_q <= {noise_q[30:0], noise_q[31] ^ noise_q[21] ^ noise_q[1] ^ noise_q[0]};
+  end
+
+  // A sense may be issued in the cycle its predecessor returns, not earlier.
+  logic sense_pending;
+
+  always_comb begin
+    sense_pending = 1'b0;
+    for (int s = 0; s < LAT - 1; s++) begin
+      sense_pending = sense_pending | sense_pipe[s];
     end
   end
 
-  assign rvalid = sense_pipe[SENSE_LAT-1];
-  assign rdata  = rvalid ? fuses[sense_addr[SENSE_LAT-1]] : 32'h0;
+  assign rvalid = sense_pipe[LAT-1];
+  assign rdata  = !rvalid ? noise_q
+                : (int'(sense_addr[LAT-1]) < RECORDS) ? fuses[sense_addr[LAT-1]]
+                : 32'h0;
 
   // ===========================================================================
   // Program
   // ===========================================================================
-  // A bit blows only after PROG_PULSE cycles of a stable pulse. A pulse that
-  // ends early or moves its address is counted as an error.
+  // A bit blows once the pulse has been held for PROG_PULSE cycles with a
+  // stable address and bit. A pulse that ends earlier leaves the bit blank and
+  // counts in short_count. A moving address or bit restarts the count and is a
+  // protocol error. A stuck-at-0 bit never blows.
   logic [15:0]       pulse_cycles;
   logic [ADDR_W-1:0] pulse_addr;
   logic [4:0]        pulse_bit;
   logic [7:0]        errors_q;
+  logic [7:0]        shorts_q;
+  logic [15:0]       blows_q;
 
   always @(posedge clk) begin
-    if (preload_we) begin
-      fuses[preload_addr] <= preload_data;
+    if (preload_we && int'(preload_addr) < RECORDS) begin
+      if (preload_stuck) begin
+        stuck[preload_addr] <= preload_data;
+      end else begin
+        fuses[preload_addr] <= preload_data;
+      end
     end
+
     if (prog) begin
       if (pulse_cycles != 0 && (addr != pulse_addr || prog_bit != pulse_bit)) begin
-        errors_q     <= errors_q + 1;
+        errors_q     <= errors_q + 8'd1;
         pulse_cycles <= 16'd1;
       end else begin
-        pulse_cycles <= pulse_cycles + 1;
+        if (pulse_cycles != 16'hFFFF) begin
+          pulse_cycles <= pulse_cycles + 16'd1;
+        end
+        if (pulse_cycles + 16'd1 == 16'(PROG_PULSE) && int'(addr) < RECORDS) begin
+          blows_q <= blows_q + 16'd1;
+          if (!stuck[addr][prog_bit]) begin
+            fuses[addr][prog_bit] <= 1'b1;
+          end
+        end
       end
       pulse_addr <= addr;
       pulse_bit  <= prog_bit;
-      if (pulse_cycles + 1 == 16'(PROG_PULSE)) begin
-        fuses[addr][prog_bit] <= 1'b1;
-      end
     end else begin
       if (pulse_cycles != 0 && pulse_cycles < 16'(PROG_PULSE)) begin
-        errors_q <= errors_q + 1;
+        shorts_q <= shorts_q + 8'd1;
       end
       pulse_cycles <= '0;
     end
-    if (int'(addr) >= RECORDS && (sense || prog)) begin
-      errors_q <= errors_q + 1;
+
+    // out-of-range address, sense beside a pulse, second sense outstanding
+    if ((int'(addr) >= RECORDS && (sense || prog)) || (sense && prog) ||
+        (sense && sense_pending)) begin
+      errors_q <= errors_q + 8'd1;
     end
   end
 
   assign error_count = errors_q;
+  assign short_count = shorts_q;
+  assign blow_count  = blows_q;
 
   initial begin
     pulse_cycles = '0;
+    pulse_addr   = '0;
+    pulse_bit    = '0;
     errors_q     = '0;
+    shorts_q     = '0;
+    blows_q      = '0;
     sense_pipe   = '0;
+    noise_q      = 32'h1BAD_5EED;
   end
 
 endmodule

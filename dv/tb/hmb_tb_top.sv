@@ -1,5 +1,5 @@
 // =============================================================================
-// hmb_tb_top.sv : testbench top with SRAM models
+// hmb_tb_top.sv : testbench top with SRAM and eFuse models
 // =============================================================================
 
 module hmb_tb_top
@@ -7,7 +7,11 @@ module hmb_tb_top
   import hmb_build_pkg::*;
   import hmb_tb_pkg::*;
 #(
-  parameter bit WITH_SRAM = 1'b1
+  parameter bit          WITH_SRAM       = 1'b1,
+  parameter bit          FAIL_LOG_EN     = 1'b1,
+  parameter bit          FUSE_EN         = 1'b1,
+  parameter bit          TAP_EN          = 1'b1,
+  parameter int unsigned EFUSE_SENSE_LAT = 2
 ) (
   // clock and reset
   input  logic                                 clk,
@@ -38,6 +42,8 @@ module hmb_tb_top
   output logic                                 efuse_sense,
   output logic                                 efuse_prog,
   output logic [4:0]                           efuse_bit,
+  output logic                                 efuse_rvalid,
+  output logic [31:0]                          efuse_rdata,
 
   // status
   output logic                                 repair_done,
@@ -63,10 +69,14 @@ module hmb_tb_top
   output logic [NUM_COLLARS-1:0][PORT_MDW-1:0] mem_wmask,
   output logic [NUM_COLLARS-1:0][PORT_MDW-1:0] mem_rdata,
 
-  // eFuse preload
+  // eFuse preload, stuck bits and backdoor read
   input  logic                                 efuse_preload_we,
+  input  logic                                 efuse_preload_stuck,
   input  logic [FUSE_AW-1:0]                   efuse_preload_addr,
   input  logic [31:0]                          efuse_preload_data,
+  input  logic [FUSE_AW-1:0]                   efuse_peek_addr,
+  output logic [31:0]                          efuse_peek_data,
+  output logic [31:0]                          efuse_peek_stuck,
 
   // fault table load
   input  logic                                 fault_we,
@@ -77,33 +87,43 @@ module hmb_tb_top
 
   // model checks
   output logic [15:0]                          sram_errors,
-  output logic [7:0]                           efuse_errors
+  output logic [7:0]                           efuse_errors,
+  output logic [7:0]                           efuse_shorts,
+  output logic [15:0]                          efuse_blows
 );
 
   // ===========================================================================
   // Device under test
   // ===========================================================================
-  logic        efuse_rvalid;
-  logic [31:0] efuse_rdata;
-
   hmb_efuse_model #(
-    .RECORDS (FUSE_RECORDS),
-    .ADDR_W  (FUSE_AW)
+    .RECORDS   (FUSE_RECORDS),
+    .ADDR_W    (FUSE_AW),
+    .SENSE_LAT (EFUSE_SENSE_LAT)
   ) u_efuse (
-    .clk          (clk),
-    .addr         (efuse_addr),
-    .sense        (efuse_sense),
-    .rvalid       (efuse_rvalid),
-    .rdata        (efuse_rdata),
-    .prog         (efuse_prog),
-    .prog_bit     (efuse_bit),
-    .preload_we   (efuse_preload_we),
-    .preload_addr (efuse_preload_addr),
-    .preload_data (efuse_preload_data),
-    .error_count  (efuse_errors)
+    .clk           (clk),
+    .addr          (efuse_addr),
+    .sense         (efuse_sense),
+    .rvalid        (efuse_rvalid),
+    .rdata         (efuse_rdata),
+    .prog          (efuse_prog),
+    .prog_bit      (efuse_bit),
+    .preload_we    (efuse_preload_we),
+    .preload_stuck (efuse_preload_stuck),
+    .preload_addr  (efuse_preload_addr),
+    .preload_data  (efuse_preload_data),
+    .peek_addr     (efuse_peek_addr),
+    .peek_data     (efuse_peek_data),
+    .peek_stuck    (efuse_peek_stuck),
+    .error_count   (efuse_errors),
+    .short_count   (efuse_shorts),
+    .blow_count    (efuse_blows)
   );
 
-  hmb_top u_top (
+  hmb_top #(
+    .FAIL_LOG_EN (FAIL_LOG_EN),
+    .FUSE_EN     (FUSE_EN),
+    .TAP_EN      (TAP_EN)
+  ) u_top (
     .clk              (clk),
     .rst_n            (rst_n),
     .psel             (psel),

@@ -179,7 +179,8 @@ class Env:
                      "tck", "tms", "tdi", "func_req", "func_we", "func_addr",
                      "func_wdata", "func_wmask", "fault_we", "fault_collar",
                      "fault_index", "fault_data", "efuse_preload_we",
-                     "efuse_preload_addr", "efuse_preload_data"):
+                     "efuse_preload_addr", "efuse_preload_data",
+                     "efuse_preload_stuck", "efuse_peek_addr"):
             getattr(dut, name).value = 0
         dut.pstrb.value = 0xF
         dut.trst_n.value = 0
@@ -487,6 +488,19 @@ def compare_ops(cid, desc, planned, seen, dw, repair=None):
 # =============================================================================
 # Simulator runs
 # =============================================================================
+import atexit  # noqa: E402
+import concurrent.futures  # noqa: E402
+import contextlib  # noqa: E402
+import fcntl  # noqa: E402
+import hashlib  # noqa: E402
+import json  # noqa: E402
+import re  # noqa: E402
+import select  # noqa: E402
+import shutil  # noqa: E402
+import subprocess  # noqa: E402
+import tempfile  # noqa: E402
+import threading  # noqa: E402
+
 SIM_ARGS = [
     "--assert",
     "--x-assign", "unique",
@@ -495,110 +509,381 @@ SIM_ARGS = [
     "-Wno-lint",
     "-Wno-style",
     "-Wno-TIMESCALEMOD",
-    "-O2",
 ]
+
+# Verilator and C++ levels, lowered for mutant runs
+VERILATOR_OPT = os.environ.get("HMB_VERILATOR_OPT", "-O2")
+COMPILER_OPT = os.environ.get("HMB_COMPILER_OPT", "-O1")
+
+# Option-off builds run a few short tests only, so C++ optimization would
+# cost more build time than it saves in simulation
+SMOKE_BUILDS = ("top_options_off", "top_diag_absent")
+
+JOBS = max(1, int(os.environ.get("HMB_JOBS", os.cpu_count() or 4)))
+PREFIX = "Vtop"
+
+# Models of another build folder to start from, so that a copy of the
+# checkout with a one-line change recompiles only what the change reached
+MODEL_SEED = os.environ.get("HMB_MODEL_SEED")
+
+
+class BuildError(RuntimeError):
+    pass
 
 
 def build_dir(name):
     return BUILD / "sim" / name
 
 
-_BUILT = set()
+def model_root():
+    return BUILD / "sim" / "models"
+
+
+# -----------------------------------------------------------------------------
+# Job slots
+# -----------------------------------------------------------------------------
+class JobServer:
+    """Slots for builds and simulators, shared through make's FIFO job server.
+
+    Under make the slots are make's own, so that every target of a parallel
+    make shares them. Otherwise a FIFO with JOBS slots is created and handed
+    to sub-makes and worker processes through MAKEFLAGS. A slot is held only
+    while a child process runs, never while waiting for a build.
+    """
+
+    def __init__(self):
+        self.lock = threading.Lock()
+        self.fd = None
+
+    def _open(self):
+        with self.lock:
+            if self.fd is not None:
+                return
+            found = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+            if found and os.path.exists(found.group(1)):
+                self.fd = os.open(found.group(1), os.O_RDWR | os.O_NONBLOCK)
+                return
+            folder = tempfile.mkdtemp(prefix="hmb-jobs-")
+            atexit.register(shutil.rmtree, folder, True)
+            path = os.path.join(folder, "fifo")
+            os.mkfifo(path)
+            self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+            os.write(self.fd, b"+" * JOBS)
+            os.environ["MAKEFLAGS"] = "-j%d --jobserver-auth=fifo:%s" % (JOBS, path)
+
+    @contextlib.contextmanager
+    def slot(self):
+        self._open()
+        while True:
+            select.select([self.fd], [], [], 1.0)
+            try:
+                token = os.read(self.fd, 1)
+            except BlockingIOError:
+                continue
+            if token:
+                break
+        try:
+            yield
+        finally:
+            os.write(self.fd, token)
+
+
+JOB_SERVER = JobServer()
+
+
+def share_job_server():
+    """Create the slots before worker processes start, so that they inherit them."""
+    JOB_SERVER._open()
+
+
+# -----------------------------------------------------------------------------
+# Model description
+# -----------------------------------------------------------------------------
+def _portable(path):
+    """A path relative to the checkout or to the build folder, so that a copy
+    of either finds the same model."""
+    path = pathlib.Path(path)
+    if not path.is_absolute():
+        path = ROOT / path
+    for base, label in ((ROOT, "."), (BUILD, "$BUILD")):
+        try:
+            return str(pathlib.Path(label) / path.resolve().relative_to(base.resolve()))
+        except ValueError:
+            pass
+    return str(path)
+
+
+def _local(path):
+    """A path as Verilator is given it, relative to the checkout inside it."""
+    path = pathlib.Path(path)
+    path = path if path.is_absolute() else ROOT / path
+    try:
+        return str(path.resolve().relative_to(ROOT.resolve()))
+    except ValueError:
+        return str(path)
+
+
+def _number(text):
+    """Value of a Verilog literal, or None."""
+    text = text.strip().replace("_", "")
+    sized = re.fullmatch(r"(\d*)'[sS]?([bBoOdDhH])([0-9a-fA-F]+)", text)
+    if sized:
+        return int(sized.group(3), {"b": 2, "o": 8, "d": 10, "h": 16}[sized.group(2).lower()])
+    return int(text) if re.fullmatch(r"\d+", text) else None
+
+
+def _defaults(toplevel, sources):
+    """Parameter defaults of the top module, where they are literals."""
+    for source in reversed(sources):
+        path = pathlib.Path(source)
+        path = path if path.is_absolute() else ROOT / path
+        if path.suffix not in (".sv", ".v") or not path.exists():
+            continue
+        header = re.search(r"\bmodule\s+%s\b(.*?)\)\s*\(" % re.escape(toplevel),
+                           path.read_text(), re.S)
+        if header:
+            return {name: _number(value) for name, value in re.findall(
+                r"\bparameter\b[^=;,]*?\b(\w+)\s*=\s*([^,\n)]+)", header.group(1))}
+    return {}
+
+
+def _model(toplevel, sources, file_lists, parameters, args, public, timescale, compiler):
+    """Description and folder of a model. Parameters equal to their default
+    are dropped, so that tests asking for the default build share it."""
+    defaults = _defaults(toplevel, sources)
+    kept = {name: value for name, value in (parameters or {}).items()
+            if _number(str(value)) is None or _number(str(value)) != defaults.get(name)}
+    spec = dict(
+        toplevel=toplevel,
+        sources=[_portable(source) for source in sources],
+        file_lists=[_portable(item) for item in file_lists],
+        parameters=sorted((name, str(value)) for name, value in kept.items()),
+        args=list(SIM_ARGS if args is None else args),
+        public=bool(public),
+        timescale=list(timescale) if timescale else None,
+        verilator=VERILATOR_OPT,
+        compiler=compiler,
+    )
+    text = json.dumps(spec, sort_keys=True)
+    folder = model_root() / ("%s-%s" % (toplevel, hashlib.sha1(text.encode()).hexdigest()[:10]))
+    return spec, folder
+
+
+def _verilator_command(spec, folder, sources, file_lists):
+    from cocotb_tools import config
+
+    libs = config.libs_dir
+    command = ["verilator", "-cc", "--exe", "-Mdir", str(folder),
+               "--top-module", spec["toplevel"], "--vpi", "--prefix", PREFIX,
+               "-o", spec["toplevel"],
+               "-LDFLAGS", "-Wl,-rpath,%s -L%s -lcocotbvpi_verilator" % (libs, libs),
+               spec["verilator"]]
+    if spec["public"]:
+        command.append("--public-flat-rw")
+    command += spec["args"]
+    for item in file_lists:
+        command += ["-f", str(item)]
+    if spec["timescale"]:
+        command += ["--timescale", "%s/%s" % tuple(spec["timescale"])]
+    command += ["-G%s=%s" % item for item in spec["parameters"]]
+    command.append(str(config.share_dir / "lib" / "verilator" / "verilator.cpp"))
+    command += [str(source) for source in sources]
+    return command
+
+
+# -----------------------------------------------------------------------------
+# Build
+# -----------------------------------------------------------------------------
+_MODELS = {}
+_FOLDER_LOCKS = {}
+_REGISTRY_LOCK = threading.Lock()
+
+
+@contextlib.contextmanager
+def _locked(folder):
+    """One builder per model, across threads and processes."""
+    with _REGISTRY_LOCK:
+        lock = _FOLDER_LOCKS.setdefault(folder, threading.Lock())
+    with lock:
+        folder.parent.mkdir(parents=True, exist_ok=True)
+        with open(folder.with_suffix(".lock"), "w") as handle:
+            fcntl.flock(handle, fcntl.LOCK_EX)
+            yield
+
+
+def _inputs_digest(spec, folder):
+    """Digest of the description and of every file Verilator read, or None."""
+    listing = folder / (PREFIX + "__verFiles.dat")
+    if not listing.exists():
+        return None
+    digest = hashlib.sha1(json.dumps(spec, sort_keys=True).encode())
+    for line in listing.read_text().splitlines():
+        if not line.startswith("S "):
+            continue
+        name = line.rsplit('"', 2)[-2]
+        path = pathlib.Path(name) if os.path.isabs(name) else ROOT / name
+        if path.name == "verilator_bin":
+            continue
+        if not path.exists():
+            return None
+        digest.update(_portable(path).encode() + b"\0" + path.read_bytes())
+    return digest.hexdigest()
+
+
+def _generated(folder):
+    """Content digest and time of the generated C++ files."""
+    return {path.name: (hashlib.sha1(_comparable(path)).digest(), path.stat().st_mtime_ns)
+            for path in folder.glob(PREFIX + "*")
+            if path.suffix in (".cpp", ".h", ".mk")}
+
+
+def _comparable(path):
+    # The makefile names the checkout relative to the model folder; a copied
+    # model keeps its objects when only that folder differs.
+    text = path.read_bytes()
+    if path.suffix == ".mk":
+        text = re.sub(rb"VM_USER_DIR = \\\n(  .*\\\n)*", b"", text)
+    return text
+
+
+def _keep_times(folder, before):
+    """Give unchanged generated files their old time, so that make recompiles
+    only the files a change reached."""
+    for name, (digest, mtime) in _generated(folder).items():
+        if name in before and before[name][0] == digest:
+            os.utime(folder / name, ns=(before[name][1], before[name][1]))
+
+
+def _build(spec, folder, sources, file_lists):
+    stamp = folder / "inputs.sha1"
+    binary = folder / spec["toplevel"]
+    with _locked(folder):
+        seed = pathlib.Path(MODEL_SEED or "") / folder.name
+        if MODEL_SEED and not folder.exists() and seed.is_dir():
+            shutil.copytree(seed, folder, symlinks=True)
+        if binary.exists() and stamp.exists() and stamp.read_text() == _inputs_digest(spec, folder):
+            return
+        folder.mkdir(parents=True, exist_ok=True)
+        stamp.unlink(missing_ok=True)
+        (folder / "failed").unlink(missing_ok=True)
+        before = _generated(folder)
+        make = ["make", "-f", PREFIX + ".mk", "VM_TRACE=0", "OPT_FAST=" + spec["compiler"]]
+        log = folder / "build.log"
+        with log.open("w") as output:
+            status = 1
+            with JOB_SERVER.slot():
+                status = subprocess.call(_verilator_command(spec, folder, sources, file_lists),
+                                         cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+            if status == 0:
+                _keep_times(folder, before)
+                with JOB_SERVER.slot():
+                    status = subprocess.call(make, cwd=folder, stdout=output,
+                                             stderr=subprocess.STDOUT)
+        if status != 0:
+            tail = "\n".join(log.read_text().splitlines()[-30:])
+            (folder / "failed").write_text(tail + "\n")
+            raise BuildError("build of %s failed (%s)\n%s" % (spec["toplevel"], log, tail))
+        (folder / "spec.json").write_text(json.dumps(spec, sort_keys=True, indent=1) + "\n")
+        stamp.write_text(_inputs_digest(spec, folder) or "")
+
+
+def sim_build(name, toplevel, sources, file_lists=(), parameters=None, args=None,
+              public=None, timescale=("1ns", "1ps")):
+    """Build a simulator once per set of sources and options, and recompile
+    only the C++ files that a source change reached. Every name asking for
+    the same model shares it, in this process and in others."""
+    if public is None:
+        public = toplevel != "hmb_tb_top"
+    controls = []
+    if toplevel == "hmb_tb_top":
+        # The testbench top's own signals are public through its control
+        # file. Public access to every design net slows the model down.
+        controls = ["dv/tb/hmb_tb_top.vlt"]
+    sources = [source for source in sources if pathlib.Path(source).suffix == ".vlt"] + \
+        controls + [source for source in sources if pathlib.Path(source).suffix != ".vlt"]
+    compiler = COMPILER_OPT
+    if name in SMOKE_BUILDS and "HMB_COMPILER_OPT" not in os.environ:
+        compiler = "-O0"
+    spec, folder = _model(toplevel, sources, file_lists, parameters, args, public, timescale,
+                          compiler)
+    with _REGISTRY_LOCK:
+        _MODELS[name] = folder
+    build_dir(name).mkdir(parents=True, exist_ok=True)
+    (build_dir(name) / "model").write_text(str(folder) + "\n")
+    _build(spec, folder, [_local(source) for source in sources],
+           [_local(item) for item in file_lists])
+
+
+def _model_folder(name):
+    with _REGISTRY_LOCK:
+        if name in _MODELS:
+            return _MODELS[name]
+    record = build_dir(name) / "model"
+    if record.exists():
+        return pathlib.Path(record.read_text().strip())
+    return build_dir(name)
 
 
 def up_to_date(name, toplevel):
-    """The simulator is newer than every RTL and testbench source."""
-    binary = build_dir(name) / toplevel
-    if not binary.exists():
+    """The model of name is built from the present sources."""
+    folder = _model_folder(name)
+    stamp = folder / "inputs.sha1"
+    description = folder / "spec.json"
+    if not (folder / toplevel).exists() or not stamp.exists() or not description.exists():
         return False
-    newest = max(path.stat().st_mtime for pattern in ("rtl/**/*.sv", "rtl/**/*.f", "dv/tb/*.sv", "dv/tb/*.vlt")
-                 for path in ROOT.glob(pattern))
-    return binary.stat().st_mtime > newest
+    return stamp.read_text() == _inputs_digest(json.loads(description.read_text()), folder)
 
 
 def _private_runner():
-    """Verilator runner without --public-flat-rw; hmb_tb_top.vlt makes the
-    testbench top's signals public instead."""
-    from cocotb_tools.runner import Verilator
-
-    class PrivateVerilator(Verilator):
-        def _build_command(self):
-            commands = super()._build_command()
-            commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-            return commands
-
-    return PrivateVerilator()
-
-
-def sim_build(name, toplevel, sources, file_lists=(), parameters=None):
-    """Build a simulator once per process."""
-    from cocotb_tools import runner as cocotb_runner
-
-    if name in _BUILT or up_to_date(name, toplevel):
-        return
-    cocotb_runner.MAX_PARALLEL_BUILD_JOBS = int(os.environ.get("HMB_JOBS", os.cpu_count() or 4))
-    args = list(SIM_ARGS)
-    for item in file_lists:
-        args += ["-f", str(item)]
-    sources = [str(ROOT / source) for source in sources]
-    if toplevel == "hmb_tb_top":
-        runner = _private_runner()
-        sources = [cocotb_runner.VerilatorControlFile(ROOT / "dv" / "tb" / "hmb_tb_top.vlt")] + sources
-    else:
-        runner = cocotb_runner.get_runner("verilator")
-    runner.build(
-        sources=sources,
-        hdl_toplevel=toplevel,
-        build_args=args,
-        parameters=parameters or {},
-        build_dir=build_dir(name),
-        cwd=ROOT,
-        timescale=("1ns", "1ps"),
-    )
-    _BUILT.add(name)
-
-
-def sim_run(name, toplevel, module, testcase=None, seed=1):
-    """Run one cocotb test (or all of a module); returns (tests, failures)."""
-    from cocotb_tools.check_results import get_results
+    """cocotb's Verilator runner, for the run step."""
     from cocotb_tools.runner import get_runner
 
-    label = testcase or "all"
+    return get_runner("verilator")
+
+
+# -----------------------------------------------------------------------------
+# Run
+# -----------------------------------------------------------------------------
+def sim_run(name, toplevel, module, testcase=None, seed=1, label=None, test_dir=None,
+            extra_env=None, plusargs=None):
+    """Run one cocotb test, a list of them or all of a module; returns
+    (tests, failures). The simulator finds the test modules on sys.path."""
+    from cocotb_tools.check_results import get_results
+
+    label = label or (testcase if isinstance(testcase, str) else "all")
     folder = build_dir(name) / ("run_" + label)
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
-    if results.exists():
-        results.unlink()
-    runner = get_runner("verilator")
-    try:
-        runner.test(
-            hdl_toplevel=toplevel,
-            hdl_toplevel_lang="verilog",
-            test_module=module,
-            testcase=testcase,
-            seed=seed,
-            plusargs=["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
-            + os.environ.get("HMB_PLUSARGS", "").split(),
-            extra_env=dict(PYTHONPATH=os.pathsep.join(
-                [str(ROOT / "dv" / "tests"), str(ROOT / "dv" / "model"),
-                 os.environ.get("PYTHONPATH", "")])),
-            build_dir=build_dir(name),
-            test_dir=folder,
-            results_xml=str(results),
-            log_file=folder / "sim.log",
-        )
-    except (SystemExit, RuntimeError):
-        pass
+    results.unlink(missing_ok=True)
+    if plusargs is None:
+        plusargs = ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
+    runner = _private_runner()
+    with JOB_SERVER.slot():
+        try:
+            runner.test(
+                hdl_toplevel=toplevel,
+                hdl_toplevel_lang="verilog",
+                test_module=module,
+                testcase=testcase,
+                seed=seed,
+                plusargs=list(plusargs) + os.environ.get("HMB_PLUSARGS", "").split(),
+                extra_env=dict(extra_env or {}),
+                build_dir=_model_folder(name),
+                test_dir=test_dir or folder,
+                results_xml=str(results),
+                log_file=folder / "sim.log",
+            )
+        except (SystemExit, RuntimeError):
+            pass
     if not results.exists():
         return 0, 1
     return get_results(results)
 
 
 def sim_run_many(name, toplevel, module, testcases, seed=1, jobs=None):
-    """Run cocotb tests in parallel simulator processes; returns name -> result."""
-    import concurrent.futures
-
-    jobs = jobs or int(os.environ.get("HMB_JOBS", os.cpu_count() or 4))
+    """Run cocotb tests in parallel simulator processes; returns name -> result.
+    The job slots bound the parallelism, jobs only caps it further."""
+    jobs = jobs or max(1, len(testcases))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {case: pool.submit(sim_run, name, toplevel, module, case, seed)
                    for case in testcases}

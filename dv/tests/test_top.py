@@ -125,7 +125,7 @@ async def smoke(dut):
     config = await env.read(REG["CONFIG"])
     assert config & 0x1FF == env.nc, "CONFIG collars %d" % (config & 0x1FF)
     assert (config >> 9) & 0xF == env.build["slots"], "CONFIG slots"
-    assert (config >> 16) & 7 == 0, "CONFIG reports an absent option"
+    assert (config >> 16) & 7 == 7, "CONFIG misses an option of the test build"
 
     # reset values
     for name, value in (("CTRL", 0), ("BUDGET", 0xFFF), ("CNT_PASS", 0),
@@ -229,17 +229,39 @@ async def end_to_end_repair(dut):
 # =============================================================================
 # 3 March C on every collar
 # =============================================================================
+async def write_setup(env, program, cid, order, budget):
+    """Microcode, ENABLE (the word that changes last) and BUDGET, back to back
+    in the given order, as software writes them before CMD."""
+    words = [0] * 8
+    words[cid // 32] = 1 << (cid % 32)
+    for item in order:
+        if item == "microcode":
+            await env.load_program(program)
+        elif item == "enable":
+            for i in sorted(range(8), key=lambda i: i == cid // 32):
+                await env.write(REG["ENABLE"] + 4 * i, words[i])
+        else:
+            await env.write(REG["BUDGET"], budget)
+
+
+# each order puts a different register write right before CMD
+SETUP_ORDERS = [("microcode", "enable", "budget"),
+                ("microcode", "budget", "enable"),
+                ("enable", "budget", "microcode")]
+
+
 async def march_c_collars(dut, collars, name):
     """March C OP sequence, cycles and start overhead, one collar at a time."""
     env = await powered(dut)
     program = program_of("march_c")
-    await env.load_program(program)
     failures = []
-    for cid in collars:
+    for index, cid in enumerate(collars):
         desc = env.descs[cid]
         env.clear_ops()
         env.monitor_on = True
-        await env.enable([cid])
+        # BUDGET alternates between two values above every weight, so that
+        # each BUDGET write is a change
+        await write_setup(env, program, cid, SETUP_ORDERS[index % 3], 0xFFE - index % 2)
         t0 = await env.command("TEST")
         await env.wait_idle(limit=400000, poll=64)
         env.monitor_on = False
@@ -247,12 +269,13 @@ async def march_c_collars(dut, collars, name):
         seen = env.ops[cid]
         failures += compare_ops(cid, desc, plan, seen, env.dw)
         t1 = seen[-1].cycle if seen else t0
-        overhead = t1 - t0 + 1 - 11 * desc.words - (4 + desc.distance)
+        overhead = t1 - t0 + 1 - 11 * desc.words
         env.log.info("March C collar %2d: %5d words, read latency %d, distance %d, "
                      "overhead %d cycles", cid, desc.words, desc.read_lat,
                      desc.distance, overhead)
-        print("MARCH_C collar=%d words=%d read_lat=%d distance=%d overhead=%d" % (
-            cid, desc.words, desc.read_lat, desc.distance, overhead))
+        print("MARCH_C collar=%d words=%d read_lat=%d distance=%d last=%s overhead=%d" % (
+            cid, desc.words, desc.read_lat, desc.distance, SETUP_ORDERS[index % 3][-1],
+            overhead))
         if overhead > 16:
             failures.append("collar %d overhead %d > 16" % (cid, overhead))
         status = await env.mem_status(cid)
@@ -764,7 +787,7 @@ async def abort_and_commands(dut):
     failures = []
 
     # refused while idle
-    for opcode in (OPC["DIAG"], OPC["FUSE_SENSE"], OPC["FUSE_PROG"], OPC["RESUME"], 9, 15):
+    for opcode in (OPC["RESUME"], 9, 15):
         await env.write(REG["ERROR"], 0x1F)
         await env.command(opcode)
         hmb_env.cover_command(opcode, False)

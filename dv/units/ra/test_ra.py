@@ -12,7 +12,6 @@ import cocotb
 import pytest
 from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly
-from cocotb_tools.runner import Verilator, VerilatorControlFile, outdated
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -920,22 +919,10 @@ def _file_list(name):
             if line.strip() and not line.startswith(("//", "#"))]
 
 
-class _Verilator(Verilator):
-    """Verilator runner without --public-flat-rw, which slows the units down
-    by three orders of magnitude. The harness ports are made public in
-    hmb_ra_tb.vlt instead."""
-
-    up_to_date = False
-
-    def _build_command(self):
-        if self.up_to_date:
-            return []
-        commands = super()._build_command()
-        commands[0] = [arg for arg in commands[0] if arg != "--public-flat-rw"]
-        return commands
-
-
 def _build():
+    sys.path.insert(0, str(ROOT / "dv" / "tests"))
+    import hmb_env
+
     spec = importlib.util.spec_from_file_location(
         "gen_build_pkg", ROOT / "rtl" / "build" / "gen_build_pkg.py")
     generator = importlib.util.module_from_spec(spec)
@@ -948,24 +935,23 @@ def _build():
         package.write_text(text)
 
     interfaces = [path for path in _file_list("rtl/if/if.f") if path.parent.name == "if"]
-    sources = ([ROOT / "rtl" / "pkg" / "hmb_pkg.sv", package] + interfaces
-               + _file_list("rtl/common/common.f") + _file_list("rtl/ra1/ra1.f")
+    sources = ([HERE / "hmb_ra_tb.vlt", ROOT / "rtl" / "pkg" / "hmb_pkg.sv", package]
+               + interfaces + _file_list("rtl/common/common.f") + _file_list("rtl/ra1/ra1.f")
                + _file_list("rtl/ra2/ra2.f") + [HERE / "hmb_ra_tb.sv"])
-
-    runner = _Verilator()
-    runner.up_to_date = not outdated(BUILD / "sim" / "hmb_ra_tb",
-                                     sources + [HERE / "hmb_ra_tb.vlt"])
-    runner.build(sources=[VerilatorControlFile(HERE / "hmb_ra_tb.vlt")] + sources,
-                 hdl_toplevel="hmb_ra_tb", build_dir=BUILD / "sim",
-                 build_args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2"],
-                 timescale=("1ns", "1ps"))
-    return runner
+    # The harness ports are public through hmb_ra_tb.vlt. Public access to
+    # every net slows the units down by three orders of magnitude.
+    hmb_env.sim_build("unit_ra", "hmb_ra_tb", sources,
+                      args=["--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style"], public=False)
 
 
-def _run(testcase, extra_env=None):
-    runner = _build()
-    runner.test(hdl_toplevel="hmb_ra_tb", test_module="test_ra", testcase=testcase,
-                build_dir=BUILD / "sim", test_dir=BUILD / "sim", extra_env=extra_env or {})
+def _run(testcase, label, extra_env=None):
+    _build()
+    import hmb_env
+
+    total, failed = hmb_env.sim_run("unit_ra", "hmb_ra_tb", "test_ra", testcase=testcase,
+                                    label=label, extra_env=extra_env, plusargs=[])
+    assert total > 0 and failed == 0, "%d of %d cocotb tests failed\n%s" % (
+        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_ra", label)))
 
 
 DEFAULT_CASES = ["spare_column_count", "must_repair_over_stored_cells", "last_fail_before_end",
@@ -974,9 +960,19 @@ DEFAULT_CASES = ["spare_column_count", "must_repair_over_stored_cells", "last_fa
                  "random_maps", "dense_maps", "report_latency"]
 
 
-def test_ra_bench():
-    _run(DEFAULT_CASES)
+# The directed cases take seconds and the map runs minutes, so that a mutant
+# caught by a directed case need not wait for the maps
+MAP_CASES = ["random_maps", "dense_maps", "report_latency"]
+BENCH_GROUPS = {
+    "directed": [case for case in DEFAULT_CASES if case not in MAP_CASES],
+    "maps": MAP_CASES,
+}
+
+
+@pytest.mark.parametrize("group", BENCH_GROUPS)
+def test_ra_bench(group):
+    _run(BENCH_GROUPS[group], group)
 
 
 def test_ra_nrr():
-    _run(["normalized_repair_rate_run"], {"HMB_NRR": "1"})
+    _run(["normalized_repair_rate_run"], "nrr", {"HMB_NRR": "1"})
