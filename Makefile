@@ -102,4 +102,4 @@ clean:
 # Testbench makefiles set TEST_CMD or add their own targets.
 -include $(wildcard dv/*.mk)
 -include dv/formal/formal.mk
--include $(wildcard syn/*.mk)
+-include syn/synth.mk
