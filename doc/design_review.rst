@@ -29,7 +29,7 @@ The findings and their status are listed in the table below.
      - Diagnosis stopped on the nth fail of March C element up(R0,W1) resumed at the failing address, although the writes up to the round trip had already run, so the next reads failed on every bit and the memory was judged irreparable.
      - High
      - Nothing in flight is discarded. In-flight results reach RA1 and the log, and resume continues with the first operation not issued, with the sequencer state restored.
-     - No test yet. The fail log is not in this release.
+     - ``test_diag[design_review]`` (March C up(R0,W1) with a stuck-at and a coupling fault, distance 6 with read latency 3 and distance 0, log and SRAM-port sequence against the model), and the stop cases ``stop_boundary``, ``stop_reversal``, ``stop_loop`` and ``stop_pause``.
    * - R-2
      - Abort and resume were refused while busy, so a stopped diagnosis could only be left by a reset, and an abort left its collar selected.
      - High
@@ -89,4 +89,4 @@ The findings and their status are listed in the table below.
      - ``trst_n`` was synchronous to ``tck``, so with ``tck`` stopped at power-on the TAP kept random state and could offer a random register access.
      - High
      - ``trst_n`` resets the TAP asynchronously with release synchronized to ``tck``, and the ``clk`` side ignores TAP requests after any reset until the request has been seen low.
-     - No test yet. The TAP is not in this release.
+     - ``test_tap[tap_resets]`` (``trst_n`` with ``tck`` stopped from random TAP state, ``trst_n`` in Shift-DR, ``rst_n`` with an access in flight, an access in the first cycle after each reset) and the formal proof of the crossing (``make formal``).

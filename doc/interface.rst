@@ -1239,7 +1239,7 @@ Test-Logic-Reset and ``trst_n`` clear the result to zero.
      - read data of the last completed access (zero for a write)
    * - 43:32
      - byte address
-     - bit 32 READY: no access pending, bit 33 ERROR: the last access was refused as PSLVERR would be
+     - bit 32 READY: no access pending, bit 33 ERROR: the last access was refused as PSLVERR would be, bits 43:34 zero
    * - 44
      - write
      - 0
