@@ -121,7 +121,7 @@ Each line gives an open item and its reason.
 - There is no `make pnr` yet.
 - The flow's slang front end drives undriven interface-array elements to a constant before flattening, which silently removed the RA1 slices in the first synthesis run. `syn/canonicalize.tcl` deletes those drivers, and the synthesis log must report no driver-driver conflict.
 - A CI run takes well over the ten-minute aim. A top-level Verilator build costs about 770 CPU seconds, and the clean-clone time of the parallel flow has not been measured.
-- Only 18 of the 39 mutant rows have a verdict (`dv/mutants/results.rst`). The rows of the fuse controller, the fail log and the TAP (M31 to M39) have none. M17 and M19 survive and are argued equivalent there but not proven. M01, M11 and M27 name lines that the present RTL no longer has. M21 needs a test that aborts a REPAIR command in its third round.
+- Only 13 of the 39 mutant rows have a verdict, 11 killed and 2 surviving (`dv/mutants/results.rst`). The run was stopped with rows still queued, and four rows (M03, M07, M12, M15) were not run because `smoke` and `abort_and_commands` still expected the option units absent at that time. The rows of the fuse controller, the fail log and the TAP (M31 to M39) have no verdict. M17 and M19 survive and are argued equivalent there but not proven. M01, M11 and M27 name lines that the present RTL no longer has. M21 needs a test that aborts a REPAIR command in its third round.
 - The repair register file's bounded register wait is proved formally and asserted, but no simulation test puts a register access against RA2 and distribution traffic, because RRF_CMD is refused while busy at the top level. A unit bench of the file with the fuse controller is not yet in the project.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
