@@ -109,14 +109,15 @@ the test build unless stated otherwise.
 | March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles on the 16K-word collar at distance 6 with BUDGET written just before CMD, 9 and 10 cycles on collars 0 and 1. The run over every collar stopped at collar 2 (see Known Issues), so the other collars have no figure with the present RTL | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
 | RA2 report after the last fail, four and four spares | at most 1,024 cycles | 830 cycles worst, sixteen 16-word memories on eight slots (RA bench); 282 cycles worst, 15 memories at the top level | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
-| Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | at most 4,650 cycles from the end of the clear pass, measured before the fuse controller was added. The figure with a full fuse image (`FUSE_POWER_ON`, `test_fuse`) has not been read back yet | `make test` (`test_power_on_load`, `test_fuse`) |
+| Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles with a fuse record for every collar, on a working tree that held the final fuse controller RTL | `make test` (`test_power_on_load`, `test_fuse`) |
 
 ## Known Issues
 
 Each line gives an open item and its reason.
 
 - `test_top[march_c_every_collar]` failed in its last run: with the microcode written last before CMD on collar 2, a microcode write was answered with PSLVERR, so the march did not run. The cause is not yet found, and the case stays in the test.
-- The top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_tap` 7 of 7, `test_diag[design_review]` and `[stop_reversal]`, `test_fuse` with no open case), but the whole regression has not been run on the final RTL before this release.
+- `test_fuse[fuse_reset_sense]` fails: after a `clk` reset the first fuse sense came one cycle later than the test expects (cycle 688 against 687). The cause is not yet found, and the case stays in.
+- The other top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_tap` 7 of 7, `test_diag[design_review]` and `[stop_reversal]`, `test_fuse` with no open case), but the whole regression has not been run on the final RTL before this release.
 
 - `make coverage` measured 86.8% of lines and 85.1% of branch arms on a six-test subset of the top-level tests, below the 90% target. The fuse, TAP and diagnosis tests run in other test modules that the coverage run does not start yet, and the full-list coverage run has not been made.
 - Coverage and formal are not yet called by `.ci/run`. Both targets run on their own (`make formal` passed its four proofs).
