@@ -982,7 +982,7 @@ loads the chains. BUSY is held and commands are refused until the load ends.
 12.1 Record format
 ------------------
 
-The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in every build).
+The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in the test and pnr builds, 1,024 in the load and full builds).
 The image is append-only. Each record names one spare, as shown below.
 
 .. list-table:: Fuse record (32 bits)
