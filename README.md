@@ -116,7 +116,7 @@ the test build unless stated otherwise.
 Each line gives an open item and its reason.
 
 - `test_top[march_c_every_collar]` failed in its last run: with the microcode written last before CMD on collar 2, a microcode write was answered with PSLVERR, so the march did not run. The cause is not yet found, and the case stays in the test.
-- The top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_fuse` 12 of 12, `test_tap` 8 of 8, `test_diag[design_review]` and `[stop_reversal]`, `test_fuse` with no open case), but the whole regression has not been run on the final RTL before this release.
+- The top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_fuse` 12 of 12, `test_tap` 8 of 8, `test_diag[design_review]` and `[stop_reversal]`), but the whole regression has not been run on the final RTL before this release.
 
 - `make coverage` measured 86.8% of lines and 85.1% of branch arms on a six-test subset of the top-level tests, below the 90% target. The fuse, TAP and diagnosis tests run in other test modules that the coverage run does not start yet, and the full-list coverage run has not been made.
 - Coverage and formal are not yet called by `.ci/run`. Both targets run on their own (`make formal` passed its four proofs).
