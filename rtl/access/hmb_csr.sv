@@ -287,7 +287,7 @@ module hmb_csr
 
   always_comb begin
     status_word                   = '0;
-    status_word[STAT_BUSY]        = run.busy;
+    status_word[STAT_BUSY]        = run.busy | cmd_open;
     status_word[STAT_STOPPED]     = run.stopped;
     status_word[STAT_REPAIR_DONE] = load.repair_done;
     status_word[STAT_LOAD_ERROR]  = load.error;

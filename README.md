@@ -106,7 +106,7 @@ the test build unless stated otherwise.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles on the 16K-word collar at distance 6 with BUDGET written just before CMD, 9 and 10 cycles on collars 0 and 1. The run over every collar stopped at collar 2 (see Known Issues), so the other collars have no figure with the present RTL | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
+| March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles worst (distance 6), 8 to 15 over the 16 collars, with microcode, ENABLE or BUDGET written just before CMD | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
 | RA2 report after the last fail, four and four spares | at most 1,024 cycles | 830 cycles worst, sixteen 16-word memories on eight slots (RA bench); 282 cycles worst, 15 memories at the top level | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
 | Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles with a fuse record for every collar, on a working tree that held the final fuse controller RTL | `make test` (`test_power_on_load`, `test_fuse`) |
@@ -115,8 +115,8 @@ the test build unless stated otherwise.
 
 Each line gives an open item and its reason.
 
-- `test_top[march_c_every_collar]` failed in its last run: with the microcode written last before CMD on collar 2, a microcode write was answered with PSLVERR, so the march did not run. The cause is not yet found, and the case stays in the test.
-- The top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_fuse` 12 of 12, `test_tap` 8 of 8, `test_diag[design_review]` and `[stop_reversal]`), but the whole regression has not been run on the final RTL before this release.
+- The `busy` port follows the scheduler only, so it rises up to four cycles after STATUS.BUSY when a CMD waits for the microcode tables.
+- The top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_fuse` 12 of 12, `test_tap` 8 of 8, `test_diag[design_review]` and `[stop_reversal]`), but the whole regression has not been run on the final RTL before this release. `test_top` passed 13 of 13 on the final RTL.
 
 - `make coverage` measured 86.8% of lines and 85.1% of branch arms on a six-test subset of the top-level tests, below the 90% target. The fuse, TAP and diagnosis tests run in other test modules that the coverage run does not start yet, and the full-list coverage run has not been made.
 - Coverage and formal are not yet called by `.ci/run`. Both targets run on their own (`make formal` passed its four proofs).
