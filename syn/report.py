@@ -13,19 +13,19 @@ LATCH = re.compile(r"^D[HL]Lx")
 MACRO = re.compile(r"^fake")
 
 UNITS = [
-    ("collars", r"hmb_top\.g_collar\[\d+\]\.u_collar"),
-    ("test bus", r"hmb_top\.u_tbus"),
-    ("scheduler", r"hmb_top\.u_ctrl\.u_sched"),
-    ("sequencer, generators", r"hmb_top\.u_ctrl\.u_seq"),
-    ("RA1 slice {0}", r"hmb_top\.u_ctrl\.g_ra1\[(\d+)\]\.u_ra1"),
-    ("RA2", r"hmb_top\.u_ctrl\.u_ra2"),
-    ("repair register file", r"hmb_top\.u_ctrl\.u_rrf"),
-    ("distribution", r"hmb_top\.u_ctrl\.u_rdist"),
-    ("access", r"hmb_top\.u_ctrl\.(?:u_apb|u_csr|g_tap\.u_tap)"),
-    ("fuse", r"hmb_top\.u_ctrl\.g_fuse\.u_fuse"),
-    ("fail log", r"hmb_top\.u_ctrl\.g_flog\.u_flog"),
+    ("collars", "collars"),
+    ("tbus", "test bus"),
+    ("sched", "scheduler"),
+    ("seq", "sequencer, generators"),
+    ("ra1", "RA1 slice"),
+    ("ra2", "RA2"),
+    ("rrf", "repair register file"),
+    ("rdist", "distribution"),
+    ("access", "access"),
+    ("fuse", "fuse"),
+    ("flog", "fail log"),
 ]
-TOP_LEVEL = {"hmb_top", "hmb_top.u_ctrl"}
+LABELS = dict(UNITS)
 
 
 class ReportError(Exception):
@@ -147,28 +147,44 @@ def check_logs(read_log, synth_log):
 # =============================================================================
 # Units
 # =============================================================================
-def unit_of(instance):
-    if instance in TOP_LEVEL:
+def unit_of(module):
+    """Unit label of a submodule cut by syn/units.tcl."""
+    if module == "hmb_top":
         return "top level"
-    for name, pattern in UNITS:
-        match = re.match(pattern + r"(\.|$)", instance)
-        if match:
-            return name.format(*match.groups()[:-1])
-    raise ReportError(f"instance {instance} belongs to no unit")
+    match = re.match(r"^hmb_unit_ra1_(\d+)$", module)
+    if match:
+        return f"RA1 slice {match.group(1)}"
+    key = module.removeprefix("hmb_unit_")
+    if key != module and key in LABELS:
+        return LABELS[key]
+    raise ReportError(f"module {module} belongs to no unit")
 
 
 def read_units(path):
+    # stat prints the liberty decompression notes ahead of the JSON text
     with open(path, encoding="utf-8") as handle:
-        stat = json.load(handle)
+        lines = handle.read().splitlines()
+    if "{" not in lines:
+        raise ReportError(f"{path}: no statistics")
+    start = lines.index("{")
+    for line in lines[:start]:
+        if not re.match(r"^Found gzip magic in file `\S+', decompressing using zlib\.$", line):
+            raise ReportError(f"{path}: unparsed line: {line}")
+    stat = json.loads("\n".join(lines[start:]))
     modules = stat.get("modules")
     if not modules:
         raise ReportError(f"{path}: no module statistics")
 
     names = {name.lstrip("\\") for name in modules}
+    for name, entry in modules.items():
+        # a module without cells, such as a zero-stage delay, has no area entry
+        if "area" not in entry:
+            if entry["num_cells_by_type"]:
+                raise ReportError(f"{path}: no area for {name}")
+            entry["area"] = 0.0
     units = {}
     for name, entry in modules.items():
         module = name.lstrip("\\")
-        instance = module.split("$", 1)[1] if "$" in module else module
         own_cells = 0
         own_flops = 0
         child_area = 0.0
@@ -179,20 +195,22 @@ def read_units(path):
             own_cells += count
             if FLOP.match(kind):
                 own_flops += count
-        unit = units.setdefault(unit_of(instance), [0, 0, 0.0])
+        unit = units.setdefault(unit_of(module), [0, 0, 0.0])
         unit[0] += own_cells
         unit[1] += own_flops
-        unit[2] += entry["area"] - child_area
+        # rounding of the hierarchical areas leaves residues on glue modules
+        own_area = entry["area"] - child_area
+        unit[2] += own_area if abs(own_area) >= 0.05 else 0.0
     return units
 
 
 def unit_order(name):
-    for index, (label, _) in enumerate(UNITS):
-        if label == name:
-            return (index, 0)
-        if "{0}" in label and name.startswith(label.split("{")[0]):
-            return (index, int(name.rsplit(" ", 1)[1]))
-    return (len(UNITS), 0)
+    labels = [label for _, label in UNITS]
+    if name.startswith("RA1 slice "):
+        return (labels.index("RA1 slice"), int(name.rsplit(" ", 1)[1]))
+    if name in labels:
+        return (labels.index(name), 0)
+    return (len(labels), 0)
 
 
 # =============================================================================
@@ -239,7 +257,7 @@ def main():
         cells, flops, area = units[name]
         total = [total[0] + cells, total[1] + flops, total[2] + area]
         print(f"  {name:<24} {cells:>9} {flops:>9} {area:>11.1f}")
-    print(f"  {'sum (hierarchical run)':<24} {total[0]:>9} {total[1]:>9} {total[2]:>11.1f}")
+    print(f"  {'sum':<24} {total[0]:>9} {total[1]:>9} {total[2]:>11.1f}")
     print()
     return 0
 
