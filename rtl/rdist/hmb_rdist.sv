@@ -30,7 +30,9 @@ module hmb_rdist
   logic                  load_error;
   logic                  repair_done;
 
-  assign start    = !loading && (load.req || (power_on && load.rrf_ready && fuse.sensed));
+  // A request before the power-on load would ship images that the fuse merge
+  // has not finished, so it is ignored until that load has started.
+  assign start    = !loading && (power_on ? (load.rrf_ready && fuse.sensed) : load.req);
   assign load_end = loading && (&chain_done);
 
   always_ff @(posedge clk) begin
