@@ -132,31 +132,59 @@ and must be timed together with the SoC logic around it.
 2.6 Registers
 -------------
 
-The collar state is listed below. All of it is cleared by ``rst_n``.
+The collar state is listed below. Only the control bits are cleared by
+``rst_n``. The payload registers load in every cycle and are read only while
+their control bits are set, so a collar carries no reset on its data flops.
+The SRAM port register and the fail word are all zero from the second clock
+edge of a reset on, because the stages before them drive zeros without an OP
+or a fail.
 
 .. list-table:: Collar registers
    :header-rows: 1
 
    * - Register
      - Bits
+     - Reset
      - Content
-   * - ``cmd_q``
-     - 28
-     - Command from the leaf node.
+   * - ``cmd_kind_q``
+     - 2
+     - IDLE
+     - Command kind from the leaf node.
+   * - ``cmd_data_q``
+     - 26
+     - none
+     - Command fields, read only under an OP or END kind.
    * - ``selected_q``
      - 1
+     - 0
      - Collar selected for test.
-   * - ``port_q``
-     - 315
-     - Test request, address, spare row and masked write data.
-   * - ``expect_q``
-     - ``13 * (read_lat + 1)``
-     - Read and END flags, data, background, parities and tag.
-   * - ``fail_q``
-     - 160
-     - Fail word.
+   * - ``port_req_q``
+     - 1
+     - 0
+     - Test request to the SRAM port.
+   * - ``port_data_q``
+     - 314
+     - none
+     - Write enable, address, spare row and masked write data, zero without a request.
+   * - ``expect_read_q``, ``expect_last_q``
+     - ``2 * (read_lat + 1)``
+     - 0
+     - Read and END flags of the expected-data delay line.
+   * - ``expect_data_q``
+     - ``11 * (read_lat + 1)``
+     - none
+     - Data, background, parities and tag.
+   * - ``fail_valid_q``, ``fail_last_q``
+     - 2
+     - 0
+     - Valid and last bits of the fail word.
+   * - ``fail_data_q``
+     - 158
+     - none
+     - Collar ID, tag and fail bits, zero without valid or last.
    * - ``image_q``
      - ``img_len``
+     - 0
      - Repair register.
 
 3. Test Bus
@@ -216,9 +244,11 @@ is not selected contributes nothing.
 3.4 Reset
 ---------
 
-Of the test bus registers, only the control bits are reset, which are the
-command kind and the valid and last bits of a fail word. The other bits hold
-whatever was last shifted in, and every reader qualifies them. A leaf
+Of the test bus and collar registers, only the control bits are reset, which
+are the command kind and the valid and last bits of a fail word, and in the
+collar also the selection, the SRAM request and the read and END flags (2.6).
+The other bits hold whatever was last shifted in, and every reader qualifies
+them. A leaf
 starts and ends following a lane on the command kind, and a collar's command
 is IDLE until the kind says otherwise. The fail merges at the leaf and at the root take a
 word only when its valid or last bit is set.
@@ -293,9 +323,12 @@ different geometries, read latencies 1 to 3 and 0 to 4 spares of each kind,
 each with a behavioural SRAM that has spare rows, spare IOs and stuck-at
 faults. A cycle model written from the interface specification predicts the
 SRAM port, the fail words, ``func_busy``, ``func_rdata`` and ``chain_so`` in
-every cycle. The test bus benches start from a random register state
-(``+verilator+rand+reset+2``), and they compare the other fields of a command
-or fail word only when its control bits are set. The tests are listed below.
+every cycle. The fail word is compared whole, zero included, except in the
+cycle after the first edge of a reset, where only its valid and last bits are
+defined. The collar and test bus benches start from a random register state
+(``+verilator+rand+reset+2``). The test bus benches compare the other fields
+of a command or fail word only when its control bits are set. The tests are
+listed below.
 
 .. list-table:: Collar and test bus tests
    :header-rows: 1

@@ -37,9 +37,9 @@ abort. It is made of five submodules and a control state machine.
 --------------
 
 A command is taken from ``run.cmd_valid`` in the cycle it is high. Every
-command except ABORT and RESUME is accepted only while ``run.busy`` is low.
-``run.busy`` covers the command in progress and the power-on sequence
-(``load.busy`` high or ``load.rrf_ready`` low). The handling of each opcode is
+command except ABORT and RESUME is accepted only while the scheduler is idle,
+that is with no command in progress and the power-on sequence over
+(``load.busy`` low and ``load.rrf_ready`` high). The handling of each opcode is
 given below.
 
 .. list-table:: Command handling
@@ -75,9 +75,14 @@ given below.
      - ``cmd_err``.
      - ``cmd_err``.
 
-``run.busy`` rises in the cycle after acceptance. ``run.done`` is a one-cycle
-pulse in the first cycle with ``run.busy`` low. ``run.run_cycles`` is the
-number of cycles from the acceptance cycle to the ``done`` cycle. A refused
+``run.busy`` is also high while ``run.cmd_open`` is, that is while the
+register file holds a command for the microcode tables and in the cycle of
+``run.cmd_valid``. It is therefore STATUS.BUSY and the ``busy`` port in every
+cycle, and a refused command shows busy for its one ``run.cmd_valid`` cycle.
+``run.done`` is a one-cycle pulse in the first cycle after the command ends,
+and ``run.busy`` is low in that cycle unless a new command arrives in it.
+``run.run_cycles`` is the number of cycles from the acceptance cycle to the
+``done`` cycle. A refused
 command gives a one-cycle ``cmd_err`` pulse in the next cycle and changes
 nothing else. ``load.req``, ``slot.abort``, ``diag.arm``, ``diag.resume``,
 ``fuse.sense_start``, ``fuse.prog_start`` and ``fuse.abort`` are registered
@@ -114,11 +119,12 @@ ignored. ``fuse.busy`` is not used, because the power-on sense is covered by
 TEST, REPAIR and DIAG clear every status to NOT_TESTED and the four counters
 in the acceptance cycle. The memories are taken from a pick stage that walks
 its mask in ascending order, one memory per cycle. The mask is split into
-groups of 16 bits. A group fetch stage takes the lowest group left, and the
-pick stage then takes the lowest bit of the current group, so no path crosses
-more than 16 bits or 16 groups in one cycle. The next group is fetched in the
-cycle the current group gives its last memory, so a group boundary costs no
-cycle.
+groups of 16 bits. A load takes the lowest non-empty group of the new mask as
+the current group in the load cycle and marks the other non-empty groups as
+left. The pick stage then takes the lowest bit of the current group, and a
+group fetch stage takes the lowest group left in the cycle the current group
+gives its last memory, so a group boundary costs no cycle. No path crosses
+more than 16 bits or 16 groups in one cycle.
 
 The check stage reads the picked memory's descriptor from the build table,
 and the descriptor travels with the memory to the slot registers. The check
@@ -150,10 +156,14 @@ memory is skipped and none is started. The ready queue therefore holds the
 first enabled memories with their spare counts when the command arrives, and
 the queue head starts in the acceptance cycle. ENABLE, BUDGET and the RRF
 change only while idle. The preparation starts over from the current ENABLE
-mask when it is entered, in the first cycle in which ENABLE differs from the
-mask it was loaded with or BUDGET differs from its value one cycle earlier,
-and in every cycle of ``run.rrf_access``. During ``run.rrf_access`` the scheduler raises
-no new RRF request, so the register access is served before the next read.
+mask when it is entered, in the first cycle in which BUDGET differs from its
+value one cycle earlier, in every cycle of ``run.rrf_access``, and in the
+cycle after ENABLE first differs from the mask it was loaded with. The ENABLE
+compare spans all 256 bits, so it is registered, and a compare made in a cycle
+that loads the mask is dropped. The register file accepts a command at the
+earliest one cycle after ENABLE shows a new value, so the reload comes in the
+acceptance cycle at the latest, and nothing starts in a reload cycle. During ``run.rrf_access`` the scheduler raises no new RRF request, so
+the register access is served before the next read.
 
 The stages of the preparation are listed below. Cycle 0 is the cycle in
 which it starts over, with no higher-priority requester at the RRF port.
@@ -164,19 +174,18 @@ which it starts over, with no higher-priority requester at the RRF port.
    * - Cycle
      - Stage
    * - 0
-     - Mask loaded, groups left marked.
+     - Mask loaded, lowest group taken as the current group, other groups
+       marked left.
    * - 1
-     - Lowest group fetched into the current group.
-   * - 2
      - Lowest memory of the group picked.
-   * - 3
+   * - 2
      - Descriptor read into the check stage.
-   * - 4
+   * - 3
      - Budget check, RRF read granted.
-   * - 6
+   * - 5
      - RRF word returned, spares left, memory at the queue head.
 
-A command accepted in cycle 6 or later starts its first memory in the
+A command accepted in cycle 5 or later starts its first memory in the
 acceptance cycle. One accepted earlier waits for the preparation in place.
 
 3.3 Start latency
@@ -196,7 +205,7 @@ below.
      - ``slot.start`` high. The next queue entry starts if a slot is free.
 
 A retest round loads the pick stage with the memories to retest in the cycle
-``load.done`` is seen, and its first ``slot.start`` follows 7 cycles later.
+``load.done`` is seen, and its first ``slot.start`` follows 6 cycles later.
 
 4. Reports and Repair Rounds
 ============================

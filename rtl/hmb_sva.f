@@ -11,3 +11,4 @@
 -f rtl/access/access_sva.f
 -f rtl/fuse/fuse_sva.f
 -f rtl/flog/flog_sva.f
+-f rtl/top/top_sva.f

@@ -554,6 +554,7 @@ module hmb_csr
   end
 
   assign run.cmd_valid = cmd_valid_q;
+  assign run.cmd_open  = cmd_open;
   assign run.cmd       = cmd_q;
 
   // ===========================================================================

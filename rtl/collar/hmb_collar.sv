@@ -223,21 +223,34 @@ module hmb_collar
   // ===========================================================================
   // Command register and selection
   // ===========================================================================
-  cmd_t    cmd_in;
-  cmd_t    cmd_q;
-  logic    select_hit;
-  logic    selected_q;
-  expect_t expect_q [READ_LAT+1];
+  // Only the command kind is reset. The payload flops load every cycle and
+  // are read only under an OP or END kind.
+  cmd_t      cmd_in;
+  cmd_t      cmd_q;
+  cmd_kind_e cmd_kind_q;
+  cmd_t      cmd_data_q;
+  logic      select_hit;
+  logic      selected_q;
+  logic      check_last;
 
   assign cmd_in     = bus.cmd;
   assign select_hit = cmd_in.kind == CMD_SELECT && cmd_in.addr[COLLAR_W-1:0] == COLLAR_W'(ID);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      cmd_q <= '0;
+      cmd_kind_q <= CMD_IDLE;
     end else begin
-      cmd_q <= cmd_in;
+      cmd_kind_q <= cmd_in.kind;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    cmd_data_q <= cmd_in;
+  end
+
+  always_comb begin
+    cmd_q      = cmd_data_q;
+    cmd_q.kind = cmd_kind_q;
   end
 
   // SELECT wins over the END leaving in the same cycle
@@ -246,7 +259,7 @@ module hmb_collar
       selected_q <= 1'b0;
     end else if (select_hit) begin
       selected_q <= 1'b1;
-    end else if (expect_q[READ_LAT].last) begin
+    end else if (check_last) begin
       selected_q <= 1'b0;
     end
   end
@@ -290,40 +303,69 @@ module hmb_collar
     expect_d.tag     = cmd_q.tag;
   end
 
+  // SRAM port register, request reset only
+  logic  port_req_q;
+  port_t port_data_q;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      port_q <= '0;
+      port_req_q <= 1'b0;
     end else begin
-      port_q <= port_d;
+      port_req_q <= port_d.req;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    port_data_q <= port_d;
+  end
+
+  always_comb begin
+    port_q     = port_data_q;
+    port_q.req = port_req_q;
   end
 
   // ===========================================================================
   // Expected-data delay line
   // ===========================================================================
+  // The read and last flags are reset, and they qualify the rest of a stage.
+  logic    [READ_LAT:0] expect_read_q;
+  logic    [READ_LAT:0] expect_last_q;
+  expect_t [READ_LAT:0] expect_data_q;
+  expect_t              check;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int k = 0; k <= READ_LAT; k++) begin
-        expect_q[k] <= '0;
-      end
+      expect_read_q <= '0;
+      expect_last_q <= '0;
     end else begin
-      expect_q[0] <= expect_d;
-      for (int k = 1; k <= READ_LAT; k++) begin
-        expect_q[k] <= expect_q[k-1];
-      end
+      expect_read_q <= {expect_read_q[READ_LAT-1:0], expect_d.read};
+      expect_last_q <= {expect_last_q[READ_LAT-1:0], expect_d.last};
     end
   end
+
+  always_ff @(posedge clk) begin
+    expect_data_q <= {expect_data_q[READ_LAT-1:0], expect_d};
+  end
+
+  always_comb begin
+    check      = expect_data_q[READ_LAT];
+    check.read = expect_read_q[READ_LAT];
+    check.last = expect_last_q[READ_LAT];
+  end
+
+  assign check_last = check.last;
 
   // ===========================================================================
   // Compare and fail word
   // ===========================================================================
-  expect_t               check;
-  logic    [PORT_DW-1:0] expected;
-  logic    [PORT_DW-1:0] miscompare;
-  fail_t                 fail_d;
-  fail_t                 fail_q;
+  logic  [PORT_DW-1:0] expected;
+  logic  [PORT_DW-1:0] miscompare;
+  fail_t               fail_d;
+  fail_t               fail_q;
+  logic                fail_valid_q;
+  logic                fail_last_q;
+  fail_t               fail_data_q;
 
-  assign check      = expect_q[READ_LAT];
   assign expected   = expand(check.data, check.bg, check.row_par, check.col_par);
   assign miscompare = (read_word ^ expected) & IO_MASK;
 
@@ -341,12 +383,25 @@ module hmb_collar
     end
   end
 
+  // fail word register, valid and last reset only
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      fail_q <= '0;
+      fail_valid_q <= 1'b0;
+      fail_last_q  <= 1'b0;
     end else begin
-      fail_q <= fail_d;
+      fail_valid_q <= fail_d.valid;
+      fail_last_q  <= fail_d.last;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    fail_data_q <= fail_d;
+  end
+
+  always_comb begin
+    fail_q       = fail_data_q;
+    fail_q.valid = fail_valid_q;
+    fail_q.last  = fail_last_q;
   end
 
   assign bus.fail = fail_q;

@@ -124,7 +124,7 @@ bind hmb_collar hmb_collar_sva #(
     .mem_req    (mem_req),
     .mem_we     (mem_we),
     .mem_addr   (mem_addr),
-    .read_issued(expect_q[0].read),
-    .read_tag   (expect_q[0].tag),
+    .read_issued(expect_read_q[0]),
+    .read_tag   (expect_data_q[0].tag),
     .fail_q     (fail_q)
 );

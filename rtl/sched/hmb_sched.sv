@@ -594,7 +594,9 @@ module hmb_sched
     end
   end
 
-  assign run.busy           = active || power_on;
+  // BUSY also covers a command that the register file still holds, so the
+  // busy port and STATUS.BUSY rise and fall in the same cycle.
+  assign run.busy           = active || power_on || run.cmd_open;
   assign run.stopped        = stopped;
   assign run.done           = done;
   assign run.cmd_err        = cmd_err;

@@ -63,15 +63,28 @@ module hmb_sched_pick
     end
   end
 
-  // A change is reported in its own cycle, so the reload that follows it
-  // costs no extra cycle.
-  assign changed = (mask_in != mask_q);
+  // The compare spans the whole mask, so it is registered and reported one
+  // cycle after the change. A compare made in a load cycle is dropped,
+  // because that load has already taken the new mask.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      changed <= 1'b0;
+    end else begin
+      changed <= (mask_in != mask_q) && !load;
+    end
+  end
 
   // ===========================================================================
   // Group fetch and current group
   // ===========================================================================
-  // The lowest group left is fetched in the cycle the current group gives
-  // its last memory, so a group boundary costs no cycle.
+  // A load takes the lowest group of the new mask at once. Later, the lowest
+  // group left is fetched in the cycle the current group gives its last
+  // memory, so a group boundary costs no cycle.
+  logic                   load_found;
+  logic [GROUP_IDX_W-1:0] load_group;
+  logic [ GROUP_BITS-1:0] load_bits;
+  logic [ NUM_GROUPS-1:0] load_left;
+
   logic                   fetch_found;
   logic [GROUP_IDX_W-1:0] fetch_group;
   logic                   fetch;
@@ -93,6 +106,18 @@ module hmb_sched_pick
   );
 
   hmb_sched_ffs #(
+      .WIDTH  (NUM_GROUPS),
+      .INDEX_W(GROUP_IDX_W)
+  ) u_load_group (
+      .mask (group_any),
+      .found(load_found),
+      .index(load_group)
+  );
+
+  assign load_bits = load_found ? mask_in[load_group] : '0;
+  assign load_left = group_any & ~(NUM_GROUPS'(load_found) << load_group);
+
+  hmb_sched_ffs #(
       .WIDTH  (GROUP_BITS),
       .INDEX_W(BIT_IDX_W)
   ) u_bit (
@@ -110,15 +135,17 @@ module hmb_sched_pick
     if (!rst_n || flush) begin
       left_q <= '0;
     end else if (load) begin
-      left_q <= group_any;
+      left_q <= load_left;
     end else if (fetch) begin
       left_q[fetch_group] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || flush || load) begin
+    if (!rst_n || flush) begin
       cur_bits <= '0;
+    end else if (load) begin
+      cur_bits <= load_bits;
     end else if (fetch) begin
       cur_bits <= mask_q[fetch_group];
     end else if (step) begin
@@ -127,7 +154,9 @@ module hmb_sched_pick
   end
 
   always_ff @(posedge clk) begin
-    if (fetch) begin
+    if (load) begin
+      cur_group <= load_group;
+    end else if (fetch) begin
       cur_group <= fetch_group;
     end
   end

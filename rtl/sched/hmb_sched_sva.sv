@@ -5,43 +5,49 @@
 module hmb_sched_sva
   import hmb_pkg::*;
 #(
-    parameter int unsigned NUM_SLOTS  = 8,
-    parameter int unsigned SLOT_IDX_W = 3,
-    parameter int unsigned OUTSTAND_W = 9
+    parameter int unsigned NUM_SLOTS   = 8,
+    parameter int unsigned NUM_COLLARS = 16,
+    parameter int unsigned MEM_IDX_W   = 4,
+    parameter int unsigned SLOT_IDX_W  = 3,
+    parameter int unsigned OUTSTAND_W  = 9
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  head_pop,
-    input logic [SLOT_IDX_W-1:0] free_slot,
-    input logic [ NUM_SLOTS-1:0] slot_busy,
-    input logic [ NUM_SLOTS-1:0] slot_start,
-    input logic [ NUM_SLOTS-1:0] slot_released,
-    input logic [  BUDGET_W-1:0] weight_used,
-    input logic [  BUDGET_W-1:0] budget,
-    input logic                  running,
-    input logic                  report_valid,
-    input logic [OUTSTAND_W-1:0] outstanding,
-    input logic                  done,
-    input logic                  busy,
-    input logic                  rrf_req,
-    input logic                  rrf_gnt,
-    input logic                  rrf_we,
-    input logic [  COLLAR_W-1:0] rrf_addr,
-    input logic                  rrf_access,
-    input logic                  prep_req,
-    input logic                  skip_valid,
-    input logic                  pick_load,
-    input logic                  pick_take,
-    input logic [  COLLAR_W-1:0] pick_mem,
-    input logic [           2:0] queue_count,
-    input logic                  diag_run,
-    input logic                  stopped,
-    input logic                  fuse_prog,
-    input logic                  diag_arm,
-    input logic                  diag_resume,
-    input logic                  sense_start,
-    input logic                  prog_start,
-    input logic                  fuse_abort
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   head_pop,
+    input logic [  MEM_IDX_W-1:0] head_index,
+    input logic [ SLOT_IDX_W-1:0] free_slot,
+    input logic [  NUM_SLOTS-1:0] slot_busy,
+    input logic [  NUM_SLOTS-1:0] slot_start,
+    input logic [  NUM_SLOTS-1:0] slot_released,
+    input logic [   BUDGET_W-1:0] weight_used,
+    input logic [   BUDGET_W-1:0] budget,
+    input logic                   running,
+    input logic                   report_valid,
+    input logic [ OUTSTAND_W-1:0] outstanding,
+    input logic                   done,
+    input logic                   busy,
+    input logic                   rrf_req,
+    input logic                   rrf_gnt,
+    input logic                   rrf_we,
+    input logic [   COLLAR_W-1:0] rrf_addr,
+    input logic                   rrf_access,
+    input logic                   prep_req,
+    input logic                   skip_valid,
+    input logic [NUM_COLLARS-1:0] enable,
+    input logic                   ready_idle,
+    input logic                   first_round,
+    input logic                   pick_load,
+    input logic                   pick_take,
+    input logic [   COLLAR_W-1:0] pick_mem,
+    input logic [            2:0] queue_count,
+    input logic                   diag_run,
+    input logic                   stopped,
+    input logic                   fuse_prog,
+    input logic                   diag_arm,
+    input logic                   diag_resume,
+    input logic                   sense_start,
+    input logic                   prog_start,
+    input logic                   fuse_abort
 );
 
   default clocking cb @(posedge clk);
@@ -121,6 +127,14 @@ module hmb_sched_sva
   a_queue_bound :
   assert property (queue_count <= 3'd4);
 
+  // An ENABLE change while idle reloads the pick within a cycle, so the
+  // first round never starts a memory that is not enabled.
+  a_enable_reload :
+  assert property (ready_idle && $changed(enable) && !pick_load |=> pick_load || !ready_idle);
+
+  a_start_enabled :
+  assert property (head_pop && first_round |-> enable[head_index]);
+
   a_skip_running :
   assert property (skip_valid |-> running);
 
@@ -151,13 +165,16 @@ module hmb_sched_sva
 endmodule
 
 bind hmb_sched hmb_sched_sva #(
-    .NUM_SLOTS (hmb_build_pkg::NUM_SLOTS),
-    .SLOT_IDX_W((hmb_build_pkg::NUM_SLOTS > 1) ? $clog2(hmb_build_pkg::NUM_SLOTS) : 1),
-    .OUTSTAND_W(OUTSTAND_W)
+    .NUM_SLOTS  (hmb_build_pkg::NUM_SLOTS),
+    .NUM_COLLARS(hmb_build_pkg::NUM_COLLARS),
+    .MEM_IDX_W  (MEM_IDX_W),
+    .SLOT_IDX_W ((hmb_build_pkg::NUM_SLOTS > 1) ? $clog2(hmb_build_pkg::NUM_SLOTS) : 1),
+    .OUTSTAND_W (OUTSTAND_W)
 ) u_sched_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .head_pop     (head_pop),
+    .head_index   (head_mem[MEM_IDX_W-1:0]),
     .free_slot    (u_slots.free_slot),
     .slot_busy    (u_slots.slot_busy),
     .slot_start   (u_slots.start),
@@ -168,7 +185,7 @@ bind hmb_sched hmb_sched_sva #(
     .report_valid (report.valid),
     .outstanding  (outstanding),
     .done         (done),
-    .busy         (run.busy),
+    .busy         (active || power_on),
     .rrf_req      (rrf.req),
     .rrf_gnt      (rrf.gnt),
     .rrf_we       (rrf.we),
@@ -176,6 +193,9 @@ bind hmb_sched hmb_sched_sva #(
     .rrf_access   (run.rrf_access),
     .prep_req     (prep_req),
     .skip_valid   (skip_valid),
+    .enable       (run.enable[hmb_build_pkg::NUM_COLLARS-1:0]),
+    .ready_idle   (ready_idle),
+    .first_round  (clear_all || ((state == RUN) && (round == ROUND_W'(1)))),
     .pick_load    (u_prep.load),
     .pick_take    (u_prep.pick_take),
     .pick_mem     (u_prep.pick_mem),

@@ -143,6 +143,7 @@ class Bench:
         self.checked = 0
         self.trace = [[] for _ in UNITS]
         self.cycle = 0
+        self.low_edges = 0
 
     async def start(self):
         Clock(self.dut.clk, 2, unit="ns").start()
@@ -218,7 +219,7 @@ class Bench:
         for unit in range(len(UNITS)):
             self.drive(unit, Inputs(repair_done=0))
 
-    def compare(self, unit, exp, got):
+    def compare(self, unit, exp, got, payload=True):
         where = f"unit {unit} cycle {self.cycle}"
         port = exp["port"]
         self.checked += 1
@@ -235,8 +236,14 @@ class Bench:
                 for name in ("wdata", "wmask"):
                     if got[name] != port[name]:
                         self.error(f"{where}: mem_{name} {got[name]:#x} expected {port[name]:#x}")
-        if got["fail"] != exp["fail"]:
-            self.error(f"{where}: fail {unpack_fail(got['fail'])} expected {unpack_fail(exp['fail'])}")
+        got_fail = unpack_fail(got["fail"])
+        exp_fail = unpack_fail(exp["fail"])
+        if payload:
+            fail_ok = got["fail"] == exp["fail"]
+        else:
+            fail_ok = all(got_fail[key] == exp_fail[key] for key in ("valid", "last"))
+        if not fail_ok:
+            self.error(f"{where}: fail {got_fail} expected {exp_fail}")
         if got["busy"] != exp["busy"]:
             self.error(f"{where}: func_busy {got['busy']} expected {exp['busy']}")
         if got["chain_so"] != exp["chain_so"]:
@@ -263,11 +270,15 @@ class Bench:
                 self.drive(unit, inp)
             self.dut.rst_n.value = inputs[0].rst_n
             await ReadOnly()
+            # Only the valid and last bits of the fail word are reset, so its
+            # other fields are checked from the second reset edge on.
+            payload = self.low_edges != 1
             for unit, inp in enumerate(inputs):
                 exp = self.models[unit].step(copy.copy(inp))
                 got = self.sample(unit)
                 self.trace[unit].append(got)
-                self.compare(unit, exp, got)
+                self.compare(unit, exp, got, payload)
+            self.low_edges = self.low_edges + 1 if inputs[0].rst_n == 0 else 0
             self.cycle += 1
         await FallingEdge(self.dut.clk)
 
@@ -837,9 +848,10 @@ def test_collar_unit():
         HERE / "hmb_collar_tb_sram.sv",
         HERE / "hmb_collar_tb.sv",
     ]
+    # random register state at time zero, so only the reset makes the
+    # collar's outputs known
     hmb_env.sim_build("unit_collar", "hmb_collar_tb", sources, public=True, timescale=None,
-                      args=["--assert", "-Wno-fatal"])
-    total, failed = hmb_env.sim_run("unit_collar", "hmb_collar_tb", "test_collar",
-                                    plusargs=[])
+                      args=["--assert", "-Wno-fatal", "--x-initial", "unique"])
+    total, failed = hmb_env.sim_run("unit_collar", "hmb_collar_tb", "test_collar")
     assert total > 0 and failed == 0, "%d of %d tests failed\n%s" % (
         failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_collar", "all")))

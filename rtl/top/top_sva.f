@@ -1,0 +1,1 @@
+rtl/top/hmb_ctrl_sva.sv
