@@ -68,7 +68,7 @@ widest address (``PORT_AW``) and ``MDW`` is ``DW + 4``.
    * - ``busy``
      - out
      - 1
-     - Same as STATUS.BUSY.
+     - Same as STATUS.BUSY in every cycle.
    * - ``irq``
      - out
      - 1
@@ -921,6 +921,12 @@ registers, RRF_DATA[i] holds spare ``2i`` in [15:0] and spare ``2i + 1`` in
 the fresh flags. After every ``clk`` reset a clear pass zeroes every word,
 one word per cycle in ascending collar ID.
 
+An RRF_CMD write stores the word as written. Its addresses are not
+checked against the memory, and a row or IO beyond it reaches the collar as
+the low ``row_bits`` or ``io_bits`` bits of the chain image (11.2). Software
+that writes the file must keep every valid address below the descriptor's
+``rows`` or ``width``. FUSE_PROG never programs such a spare (12.4).
+
 The file is one RAM with an arbiter that serves its requesters in this order:
 clear pass, fuse merge, RA2 result, distribution, scheduler, register access.
 A request waits while a higher one is served, with two exceptions. During the
@@ -1004,14 +1010,21 @@ The image is append-only. Each record names one spare, as shown below.
      - check: bit ``i`` is the XOR of record bits ``6 + i``, ``12 + i``, ``18 + i``, ``24 + i`` and ``30 + i`` (those below 32)
 
 A record with all 32 bits zero is blank and ends the image. A record that is
-not blank is valid when its marker is set, its check matches, its collar is
-below ``NC`` and its spare index is below the descriptor's spare count of its
-kind. Any other record that is not blank is bad. A bad record is ignored,
-counted in FUSE_STATUS.BAD and sets ERROR.FUSE, and the records after it are
-still read. This covers a record left half-programmed by a reset or power
-loss, because the marker is programmed first. The address is not checked
-against the memory's rows or width, and the chain image keeps its low
-``row_bits`` or ``io_bits`` bits (11.2).
+not blank is valid when all of the following hold:
+
+- its marker is set and its check matches,
+- its collar is below ``NC``,
+- its spare index is below the descriptor's ``spare_rows`` (row kind) or
+  ``spare_cols`` (column kind),
+- its address is below the descriptor's ``rows`` (row kind) or ``width``
+  (column kind).
+
+Any other record that is not blank is bad. A bad record is ignored, counted
+in FUSE_STATUS.BAD and sets ERROR.FUSE, and the records after it are still
+read. This covers a record left half-programmed by a reset or power loss,
+because the marker is programmed first. A record naming a row or IO beyond
+its memory is bad, so it never repairs another row or IO through the low
+bits of the chain image (11.2).
 
 12.2 Macro timing
 -----------------
@@ -1038,8 +1051,9 @@ its fresh flag is cleared and its address is the record's. Records merge in
 index order, so a later valid record for the same spare replaces the earlier
 one.
 
-After every ``clk`` reset the sense starts in the first cycle after reset and
-runs beside the clear pass (11.1). A record whose word the pass has not yet
+After every ``clk`` reset the first ``efuse_sense`` is raised in the second
+cycle with ``rst_n`` high, and the sense runs beside the clear pass (11.1),
+which starts in the first such cycle. A record whose word the pass has not yet
 cleared waits until it has. Later records queue behind it and the sense
 pauses while the queue is full, so the merge trails the sense by at most four
 records. The chain load starts when the clear pass has ended and the last
@@ -1054,8 +1068,10 @@ FUSE_PROG visits the collars in ascending ID and, in each, row spares 0 to
 ``spare_rows - 1`` and then column spares 0 to ``spare_cols - 1`` of its
 descriptor. For every such spare that is valid and not fused it writes one
 record at FUSE_STATUS.NEXT, which the last sense has set. A valid spare beyond
-the descriptor's spares is not programmed, because its record would be bad at
-every sense. The record's 1 bits are programmed one at a time, the marker
+the descriptor's spares, or one whose address is not below the descriptor's
+``rows`` (row spare) or ``width`` (column spare), is not programmed, because
+its record would be bad at every sense. Such a spare stays valid and not
+fused. The record's 1 bits are programmed one at a time, the marker
 first and the others in ascending order, each with a pulse of exactly 16
 cycles and with ``efuse_prog`` low for at least one cycle between pulses. The
 record is then sensed and compared. On a match the spare's fused flag is set

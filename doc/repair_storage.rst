@@ -296,10 +296,14 @@ The sense engine keeps one sense outstanding. It decides the next sense in
 the cycle in which the previous record returns, so a record takes the macro's
 sense latency plus one cycle (three cycles with a latency of two). A blank
 record or the last record of the array ends the sense, and NEXT is loaded in
-that cycle. Each returned record is registered and checked in the next cycle
-(marker, check bits, collar below ``NUM_COLLARS``, spare index below the
-descriptor's count). A valid record is pushed into the merge queue, and a bad
-one increments BAD and pulses ``err``.
+that cycle. Each returned record is registered together with the spare count
+and the row or IO count of its collar and kind, looked up in the descriptor
+table from ``efuse_rdata``. In the next cycle the record is checked against
+these and the other validity rules of the specification (marker, check bits,
+collar below ``NUM_COLLARS``, spare index below the spare count, address
+below the row or IO count), so the check cycle holds only compares. A valid
+record is pushed into the merge queue, and a bad one increments BAD and
+pulses ``err``.
 
 The merge queue holds four records. A sense is issued only while the queue
 holds at most two, which leaves room for the record being checked and the
@@ -328,19 +332,23 @@ pass pointer waits for the pass, and meanwhile the sense stops on the full
 queue. Every write follows its read, so writes never wait for the pass.
 ``sensed`` rises when the sense has ended, the queue is empty, every write has
 been granted and ``rrf_ready`` is high. The distribution starts the power-on
-load in the next cycle, so its reads are granted after the last merge write.
+load in the first cycle with ``rrf_ready`` and ``sensed`` high (2.3), which
+is the cycle in which ``sensed`` rises, so its reads are granted after the
+last merge write.
 
 3.5 Program
 -----------
 
 FUSE_PROG walks the file with reads issued one per cycle. Each returned word
-is screened for spares that are valid, not fused and within the descriptor's
-counts. The first word with such spares is captured and the walk stops there.
-The reads still in flight carry the old value of an epoch bit, which flips on
-a capture, and their data is dropped. After the captured word is done the walk
-reads again from the next collar. Words without work cost one cycle each, so
-FUSE_PROG with nothing to program ends about ``NUM_COLLARS + 8`` cycles after
-it starts.
+is screened for spares that are valid, not fused, within the descriptor's
+counts and with an address below ``rows`` (row spare) or ``width`` (column
+spare). The descriptor limits of a read are looked up from the flight pipe
+one cycle before its data returns. The first word with such spares is
+captured and the walk stops there. The reads still in flight carry the old
+value of an epoch bit, which flips on a capture, and their data is dropped.
+After the captured word is done the walk reads again from the next collar.
+Words without work cost one cycle each, so FUSE_PROG with nothing to program
+ends about ``NUM_COLLARS + 8`` cycles after it starts.
 
 For each spare of the captured word, lowest field first, the record is built
 and programmed at NEXT. The sequence is one set-up cycle, a 16-cycle pulse on
@@ -389,3 +397,5 @@ listed below, besides the port protocol checks of every requester.
      - A fused-flag write follows a sense, after the last pulse, that returned a valid record naming the written spare.
    * - ``a_queue_no_overflow``, ``a_open_bound``, ``a_held_not_lost``
      - The merge queue, the unwritten records and the write buffer stay within their sizes.
+   * - ``a_merge_in_memory``, ``a_prog_in_memory``
+     - A merged record, and the record of every program pulse, names a row below ``rows`` or an IO below ``width`` of its collar.

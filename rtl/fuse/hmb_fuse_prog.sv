@@ -63,18 +63,32 @@ module hmb_fuse_prog
   // ===========================================================================
   // Spares to program
   // ===========================================================================
-  function automatic logic [NUM_SPARES-1:0] unfused(input rrf_word_t file_word,
-                                                    input logic [COLLAR_W-1:0] collar);
+  // A spare beyond the descriptor's counts, or naming a row or IO beyond the
+  // memory, is left alone because its record would be bad at every sense.
+  typedef struct packed {
     logic [SPARE_CNT_W-1:0] rows;
     logic [SPARE_CNT_W-1:0] cols;
-    rows = desc_of(collar).spare_rows;
-    cols = desc_of(collar).spare_cols;
+    logic [ROWS_W-1:0]      depth;
+    logic [WIDTH_W-1:0]     width;
+  } limit_t;
+
+  function automatic limit_t limit_of(input logic [COLLAR_W-1:0] collar);
+    limit_of.rows  = desc_of(collar).spare_rows;
+    limit_of.cols  = desc_of(collar).spare_cols;
+    limit_of.depth = desc_of(collar).rows;
+    limit_of.width = desc_of(collar).width;
+  endfunction
+
+  function automatic logic [NUM_SPARES-1:0] unfused(input rrf_word_t file_word,
+                                                    input limit_t limit);
     for (int unsigned s = 0; s < SPARE_ROWS; s++) begin
-      unfused[s] = file_word.row[s].valid && !file_word.row[s].fused && (SPARE_CNT_W'(s) < rows);
+      unfused[s] = file_word.row[s].valid && !file_word.row[s].fused
+          && (SPARE_CNT_W'(s) < limit.rows) && (ROWS_W'(file_word.row[s].addr) < limit.depth);
     end
     for (int unsigned s = 0; s < SPARE_COLS; s++) begin
       unfused[SPARE_ROWS+s] = file_word.col[s].valid && !file_word.col[s].fused
-          && (SPARE_CNT_W'(s) < cols);
+          && (SPARE_CNT_W'(s) < limit.cols)
+          && (ROWS_W'(file_word.col[s].addr) < ROWS_W'(limit.width));
     end
   endfunction
 
@@ -97,6 +111,7 @@ module hmb_fuse_prog
   logic      [  READ_LAT-1:0][COLLAR_W-1:0] flight_collar;
   logic                                     returned;
   logic      [  COLLAR_W-1:0]               return_collar;
+  limit_t                                   return_limit;
   logic      [NUM_SPARES-1:0]               return_todo;
   logic                                     capture;
   logic                                     walking;
@@ -115,7 +130,7 @@ module hmb_fuse_prog
   assign grant_write   = rrf_req && rrf_gnt && rrf_we;
   assign returned      = flight_valid[READ_LAT-1] && (flight_epoch[READ_LAT-1] == epoch);
   assign return_collar = flight_collar[READ_LAT-1];
-  assign return_todo   = unfused(rrf_rdata, return_collar);
+  assign return_todo   = unfused(rrf_rdata, return_limit);
   assign walking       = (state == WALK) && !word_valid && !abort_seen;
   assign capture       = walking && returned && (return_todo != '0);
   assign scan_done     = (scan == SCAN_W'(NUM_COLLARS));
@@ -158,6 +173,7 @@ module hmb_fuse_prog
     end
     flight_epoch  <= {flight_epoch[READ_LAT-2:0], port_epoch};
     flight_collar <= {flight_collar[READ_LAT-2:0], rrf_addr};
+    return_limit  <= limit_of(flight_collar[READ_LAT-2]);
   end
 
   // ===========================================================================

@@ -94,16 +94,29 @@ module hmb_fuse_sense
   // ===========================================================================
   // Record check
   // ===========================================================================
+  // The descriptor limits of the returned record are looked up beside its
+  // register, so the check cycle holds only the compares.
   logic                        check_valid;
   fuse_rec_t                   record;
-  logic      [SPARE_CNT_W-1:0] row_count;
-  logic      [SPARE_CNT_W-1:0] col_count;
+  fuse_rec_t                   sensed;
+  logic      [SPARE_CNT_W-1:0] sensed_rows;
+  logic      [SPARE_CNT_W-1:0] sensed_cols;
+  logic      [     ROWS_W-1:0] sensed_depth;
+  logic      [    WIDTH_W-1:0] sensed_width;
   logic      [SPARE_CNT_W-1:0] spare_count;
+  logic      [     ROWS_W-1:0] addr_limit;
   logic                        marker_ok;
   logic                        check_ok;
   logic                        collar_ok;
   logic                        spare_ok;
+  logic                        addr_ok;
   logic                        record_ok;
+
+  assign sensed       = fuse_rec_t'(rdata);
+  assign sensed_rows  = desc_of(sensed.collar).spare_rows;
+  assign sensed_cols  = desc_of(sensed.collar).spare_cols;
+  assign sensed_depth = desc_of(sensed.collar).rows;
+  assign sensed_width = desc_of(sensed.collar).width;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -115,18 +128,18 @@ module hmb_fuse_sense
 
   always_ff @(posedge clk) begin
     if (returned) begin
-      record <= fuse_rec_t'(rdata);
+      record      <= sensed;
+      spare_count <= sensed.kind ? sensed_cols : sensed_rows;
+      addr_limit  <= sensed.kind ? ROWS_W'(sensed_width) : sensed_depth;
     end
   end
 
-  assign row_count   = desc_of(record.collar).spare_rows;
-  assign col_count   = desc_of(record.collar).spare_cols;
-  assign spare_count = record.kind ? col_count : row_count;
   assign marker_ok   = record.programmed;
   assign check_ok    = (fuse_check(record) == record.check);
   assign collar_ok   = (int'(record.collar) < NUM_COLLARS);
   assign spare_ok    = (SPARE_CNT_W'(record.index) < spare_count);
-  assign record_ok   = marker_ok && check_ok && collar_ok && spare_ok;
+  assign addr_ok     = (ROWS_W'(record.addr) < addr_limit);
+  assign record_ok   = marker_ok && check_ok && collar_ok && spare_ok && addr_ok;
 
   assign collar      = record.collar;
   assign kind        = record.kind;

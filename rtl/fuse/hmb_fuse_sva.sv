@@ -39,15 +39,21 @@ module hmb_fuse_sva
     input logic                     rrf_rvalid,
 
     // merge pipeline
-    input logic               queue_push,
-    input logic               queue_pop,
-    input logic [COUNT_W-1:0] queue_count,
-    input logic [ OPEN_W-1:0] open,
-    input logic               merge_returned,
-    input logic               held_valid,
-    input logic               write_held,
-    input logic               write_now,
-    input logic               prog_returned
+    input logic                queue_push,
+    input logic                queue_pop,
+    input logic [ COUNT_W-1:0] queue_count,
+    input logic [  OPEN_W-1:0] open,
+    input logic                merge_returned,
+    input logic [COLLAR_W-1:0] merge_collar,
+    input logic                merge_kind,
+    input logic [   ROW_W-1:0] merge_addr,
+    input logic [COLLAR_W-1:0] prog_collar,
+    input logic                prog_kind,
+    input logic [   ROW_W-1:0] prog_addr,
+    input logic                held_valid,
+    input logic                write_held,
+    input logic                write_now,
+    input logic                prog_returned
 );
 
   default clocking cb @(posedge clk);
@@ -157,6 +163,24 @@ module hmb_fuse_sva
   assert property (flag_write |-> verified && names_spare);
 
   // ===========================================================================
+  // Spare addresses within the memory
+  // ===========================================================================
+  function automatic logic in_memory(input logic [COLLAR_W-1:0] collar, input logic kind,
+                                     input logic [ROW_W-1:0] addr);
+    if (kind) begin
+      in_memory = int'(addr) < int'(hmb_build_pkg::desc_of(collar).width);
+    end else begin
+      in_memory = int'(addr) < int'(hmb_build_pkg::desc_of(collar).rows);
+    end
+  endfunction
+
+  a_merge_in_memory :
+  assert property (merge_returned |-> in_memory(merge_collar, merge_kind, merge_addr));
+
+  a_prog_in_memory :
+  assert property (efuse_prog |-> in_memory(prog_collar, prog_kind, prog_addr));
+
+  // ===========================================================================
   // Command status
   // ===========================================================================
   a_done_pulse :
@@ -228,6 +252,12 @@ bind hmb_fuse hmb_fuse_sva #(
     .queue_count   (u_merge.count),
     .open          (u_merge.open),
     .merge_returned(u_merge.returned),
+    .merge_collar  (u_merge.return_rec.collar),
+    .merge_kind    (u_merge.return_rec.kind),
+    .merge_addr    (u_merge.return_rec.addr),
+    .prog_collar   (u_prog.record.collar),
+    .prog_kind     (u_prog.record.kind),
+    .prog_addr     (u_prog.record.addr),
     .held_valid    (u_merge.held_valid),
     .write_held    (u_merge.write_held),
     .write_now     (u_merge.write_now),
