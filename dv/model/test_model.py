@@ -14,6 +14,7 @@ from hmb_model.microcode import (ALGORITHMS, CASES, OPS_PER_WORD, Element, build
                                  image_text, load_image)
 from hmb_model.ra import (check_cover, normalized_repair_rate, repair_rate, solve,
                           solve_by_subsets)
+from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds
 from hmb_model.workload import ALPHA, BETA, fault_maps, polya_pmf
 
 SMALL = Descriptor(rows=5, mux_log2=1, width=4)
@@ -253,6 +254,50 @@ def test_search_methods_agree():
             assert first.spares == second.spares
             assert check_cover(cells, first.rows, first.cols)
             assert len(first.rows) <= spare_rows and len(first.cols) <= spare_cols
+
+
+# =============================================================================
+# Repair rounds
+# =============================================================================
+def spare_row_chain(count):
+    """A must-repair row whose first count spare rows are faulty."""
+    faults = [dict(kind="SA1", index=5, bit=bit) for bit in range(5)]
+    faults += [dict(kind="SA0", space="SPARE_ROW", index=i, bit=i + 1) for i in range(count)]
+    return faults
+
+
+def test_rounds_pass_and_one_round():
+    program = load_program("march_c")
+    assert repair_rounds(FLAT, program, []).status == "PASS"
+    outcome = repair_rounds(FLAT, program, [dict(kind="SA0", index=3, bit=6)])
+    assert outcome.status == "REPAIRED" and len(outcome.rounds) == 2
+    assert outcome.repair == Repair(rows={0: 3})
+    assert outcome.rounds[0].added == Repair(rows={0: 3}) and not outcome.rounds[1].fails
+
+
+def test_rounds_faulty_spare_rows():
+    program = load_program("march_c")
+    for count in range(REPAIR_ROUNDS):
+        outcome = repair_rounds(FLAT, program, spare_row_chain(count))
+        assert outcome.status == "REPAIRED" and len(outcome.rounds) == count + 2
+        assert outcome.repair == Repair(rows={i: 5 for i in range(count + 1)})
+        for number, step in enumerate(outcome.rounds[1:-1]):
+            assert step.cells == {(5, number + 1)}
+            assert step.added == Repair(rows={number + 1: 5})
+    outcome = repair_rounds(FLAT, program, spare_row_chain(REPAIR_ROUNDS))
+    assert outcome.status == "IRREPARABLE" and len(outcome.rounds) == REPAIR_ROUNDS + 1
+    assert outcome.rounds[-1].cells == {(5, REPAIR_ROUNDS)}
+
+
+def test_rounds_start_from_valid_spares():
+    program = load_program("march_c")
+    faults = spare_row_chain(1) + [dict(kind="SA0", index=1, bit=7)]
+    outcome = repair_rounds(FLAT, program, faults, Repair(rows={3: 2}, cols={1: 7}))
+    assert outcome.status == "REPAIRED" and len(outcome.rounds) == 3
+    assert outcome.rounds[0].added == Repair(rows={0: 5})
+    assert outcome.repair == Repair(rows={3: 2, 0: 5, 1: 5}, cols={1: 7})
+    assert not repair_rounds(FLAT, program, spare_row_chain(0),
+                             Repair(rows={i: i for i in range(4)})).rounds[0].solution.repairable
 
 
 def test_rates():

@@ -4,7 +4,7 @@
 
 import random
 
-from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, RisingEdge
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 import hmb_env
@@ -27,35 +27,10 @@ CONFIG_FAIL_LOG = 1 << 16
 # Raw APB access
 # =============================================================================
 async def raw_access(env, addr, write=False, data=0):
-    """One APB transfer driven on the pins; returns (prdata, pslverr).
-
-    Used where PSLVERR is part of the check, because the APB master raises
-    inside its own task on an unexpected PSLVERR.
-    """
-    dut = env.dut
-    await RisingEdge(dut.clk)
-    dut.psel.value = 1
-    dut.penable.value = 0
-    dut.pwrite.value = int(write)
-    dut.paddr.value = addr
-    dut.pwdata.value = data
-    dut.pstrb.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.penable.value = 1
-    waits = 0
-    while True:
-        await FallingEdge(dut.clk)
-        if int(dut.pready.value):
-            break
-        waits += 1
-        assert waits < 64, "APB access to %#x not answered" % addr
-    result = (int(dut.prdata.value), int(dut.pslverr.value))
-    await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
-    dut.pwrite.value = 0
-    dut.paddr.value = 0
-    return result
+    """One APB transfer on the pins from the next cycle; returns (prdata, pslverr)."""
+    await RisingEdge(env.dut.clk)
+    value, error, _, _ = await hmb_env.pin_transfer(env, addr, write, data)
+    return value, error
 
 
 # =============================================================================

@@ -349,7 +349,8 @@ async def check_loaded(env, fuse, array, collars=None, label="", words=None):
 # Cover points
 # =============================================================================
 FUSE_EVENTS = ["sense_power_on", "sense_command", "merge_replace", "bad_check",
-               "bad_marker", "bad_collar", "bad_index", "record_after_blank",
+               "bad_marker", "bad_collar", "bad_index", "bad_address",
+               "record_after_blank",
                "prog_append", "prog_nothing", "prog_full", "prog_fills_array",
                "verify_mismatch", "abort_prog", "abort_sense", "busy_refused",
                "reset_sense", "reset_merge", "reset_prog", "reprogram_after_bad",

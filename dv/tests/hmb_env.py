@@ -22,7 +22,9 @@ sys.path.insert(0, str(ROOT / "dv" / "tests"))
 from hmb_model import (ALGORITHMS, BUILDS, build_descriptors,  # noqa: E402
                        encode_program, expand, load_program, parse)
 from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells  # noqa: E402
+from hmb_model.diag import LANE_TO_PORT  # noqa: E402
 from hmb_model.ra import check_cover, solve  # noqa: E402
+from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds  # noqa: E402
 
 # =============================================================================
 # Specification constants
@@ -134,6 +136,40 @@ def to_int(handle):
     return int(handle.value)
 
 
+async def pin_transfer(env, addr, write=False, data=0, limit=64):
+    """One APB transfer driven on the pins, with its setup phase in the
+    current cycle; returns (prdata, pslverr, wait states, completion cycle).
+
+    The pins are driven directly where the cycle of the setup phase matters
+    or where PSLVERR is part of the check, because the APB master raises
+    inside its own task on an unexpected PSLVERR.
+    """
+    dut = env.dut
+    dut.psel.value = 1
+    dut.penable.value = 0
+    dut.pwrite.value = int(write)
+    dut.paddr.value = addr
+    dut.pwdata.value = data
+    dut.pstrb.value = 0xF
+    await RisingEdge(dut.clk)
+    dut.penable.value = 1
+    waits = 0
+    while True:
+        await FallingEdge(dut.clk)
+        if int(dut.pready.value):
+            break
+        waits += 1
+        assert waits < limit, "APB %s of %#x not answered" % (
+            "write" if write else "read", addr)
+    result = (int(dut.prdata.value), int(dut.pslverr.value), waits, env.cycle)
+    await RisingEdge(dut.clk)
+    dut.psel.value = 0
+    dut.penable.value = 0
+    dut.pwrite.value = 0
+    dut.paddr.value = 0
+    return result
+
+
 class PortOp:
     __slots__ = ("cycle", "write", "addr", "spare_en", "spare_row", "wdata",
                  "wmask")
@@ -208,28 +244,16 @@ class Env:
             assert not int(dut.pready.value), "pready high during reset"
             assert int(dut.func_busy.value) == (1 << self.nc) - 1, \
                 "func_busy low during reset"
-        await RisingEdge(dut.clk)
-        dut.rst_n.value = 1
-        dut.psel.value = 1
-        dut.penable.value = 0
-        dut.pwrite.value = 0
-        dut.paddr.value = first_addr
-        await RisingEdge(dut.clk)
-        dut.penable.value = 1
-        waits = 0
-        while True:
-            await FallingEdge(dut.clk)
-            if int(dut.pready.value):
-                break
-            waits += 1
-            assert waits < 64, "first APB access after reset not answered"
-        value = int(dut.prdata.value)
-        assert not int(dut.pslverr.value), "first APB access after reset got PSLVERR"
-        await RisingEdge(dut.clk)
-        dut.psel.value = 0
-        dut.penable.value = 0
-        dut.paddr.value = 0
-        self.first_result = (value, waits)
+        self.first_result = await self.release(first_addr)
+
+    async def release(self, first_addr=REG["STATUS"]):
+        """Raise rst_n and read first_addr with the setup phase in the first
+        cycle after reset; returns (read data, wait states)."""
+        await RisingEdge(self.dut.clk)
+        self.dut.rst_n.value = 1
+        value, error, waits, _ = await pin_transfer(self, first_addr)
+        assert not error, "first APB access after reset got PSLVERR"
+        return value, waits
 
     async def _count(self):
         while True:
@@ -969,7 +993,8 @@ def cover_repair(rows, cols):
                   "abort_analysis", "abort_load", "cmd_while_busy",
                   "refused_option", "weight_skip", "budget_hold",
                   "fail_last_read_before_reversal", "word_fails_equal_spares",
-                  "must_row_covers_stored", "irreparable", "second_round"])
+                  "must_row_covers_stored", "irreparable", "second_round",
+                  "abort_third_round", "reset_functional"])
 def cover_event(kind):
     pass
 

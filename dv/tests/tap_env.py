@@ -9,6 +9,8 @@ from cocotb.triggers import Event, FallingEdge, RisingEdge, Timer
 from cocotb_coverage.coverage import CoverPoint
 from cocotbext.jtag import JTAGBus, JTAGDevice, JTAGDriver
 
+import hmb_env
+
 IDCODE = 0x1484D001
 IR_CAPTURE = 0x5
 IR_IDCODE = 0x1
@@ -266,53 +268,14 @@ class Tap:
 async def apb_pin_write(env, addr, data, limit=64):
     """APB write with the setup phase in the current cycle; returns
     (cycle of completion, pslverr)."""
-    dut = env.dut
-    dut.psel.value = 1
-    dut.penable.value = 0
-    dut.pwrite.value = 1
-    dut.paddr.value = addr
-    dut.pwdata.value = data
-    dut.pstrb.value = 0xF
-    await RisingEdge(dut.clk)
-    dut.penable.value = 1
-    for _ in range(limit):
-        await FallingEdge(dut.clk)
-        if int(dut.pready.value):
-            break
-    else:
-        raise AssertionError("APB write of %#x not answered" % addr)
-    error = int(dut.pslverr.value)
-    cycle = env.cycle
-    await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
-    dut.pwrite.value = 0
+    _, error, _, cycle = await hmb_env.pin_transfer(env, addr, True, data, limit)
     return cycle, error
 
 
 async def release_reset(env, first_addr):
     """Release rst_n and read first_addr with the setup phase in the first
     cycle after reset; returns the read data."""
-    dut = env.dut
-    await RisingEdge(dut.clk)
-    dut.rst_n.value = 1
-    dut.psel.value = 1
-    dut.penable.value = 0
-    dut.pwrite.value = 0
-    dut.paddr.value = first_addr
-    await RisingEdge(dut.clk)
-    dut.penable.value = 1
-    for _ in range(64):
-        await FallingEdge(dut.clk)
-        if int(dut.pready.value):
-            break
-    else:
-        raise AssertionError("first APB access after reset not answered")
-    value = int(dut.prdata.value)
-    assert not int(dut.pslverr.value), "first APB access after reset got PSLVERR"
-    await RisingEdge(dut.clk)
-    dut.psel.value = 0
-    dut.penable.value = 0
+    value, _ = await env.release(first_addr)
     return value
 
 
@@ -338,7 +301,8 @@ def cover_access(kind):
 @CoverPoint("tap.event", xf=lambda kind: kind,
             bins=["trst_stopped", "trst_shift_dr", "trst_access", "rst_access",
                   "rst_then_access", "tck_fast", "tck_slow", "same_register",
-                  "same_cmd", "flog_dump", "full_test", "option_absent"])
+                  "same_cmd", "flog_dump", "full_test", "option_absent",
+                  "trst_mid_march"])
 def cover_event(kind):
     pass
 

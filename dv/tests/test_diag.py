@@ -14,8 +14,9 @@ from diag_env import (CONFIG_FAIL_LOG, FLOG, check_diag, cover_diag_event,
                       cover_scenario, diag_case, export_coverage, faults_for_nth,
                       high_address, load_diag_faults, raw_access, read_entry,
                       read_log, run_diag, seeded, stuck_fault)
-from hmb_env import (ERR_CMD, ERR_TAG, ERR_WEIGHT, NOT_TESTED, OPC, REG, ST_BUSY,
-                     ST_STOPPED, STATUS_NAME, Env, expand, fault, parse, program_of)
+from hmb_env import (ERR_CMD, ERR_TAG, ERR_WEIGHT, LANE_TO_PORT, NOT_TESTED, OPC, REG,
+                     ST_BUSY, ST_STOPPED, STATUS_NAME, Env, expand, fault, parse,
+                     program_of)
 from hmb_model import Descriptor
 from hmb_model import diag as model
 from hmb_model.memory import Fault
@@ -98,7 +99,7 @@ async def calibrate(env, collars):
             continue
         delay = run.plan[first.resume - 1].cycle - run.plan[targets[run.collar]].cycle
         latency = (outcome.ops[run.collar][first.resume].cycle - first.resume_cycle
-                   - (4 + run.desc.distance))
+                   - (LANE_TO_PORT + run.desc.distance))
         timing[run.collar] = (delay, latency)
         env.log.info("calibration collar %d: stop %d cycles after the read, resume "
                      "latency %d cycles", run.collar, delay, latency)
@@ -192,7 +193,8 @@ def check_remaining_pause(env, run, outcome, stop, target, timing, stop_n):
     last = run.plan[stop.resume - 1].cycle
     spent = run.plan[target].cycle + delay - last
     left = PAUSE - spent
-    first = outcome.ops[run.collar][stop.resume].cycle - stop.resume_cycle - (4 + desc.distance)
+    first = (outcome.ops[run.collar][stop.resume].cycle - stop.resume_cycle
+             - (LANE_TO_PORT + desc.distance))
     want = latency + left
     cover_diag_event("remaining_pause")
     env.log.info("pause n=%d collar %d: stopped %d cycles into the pause, next OP %d "

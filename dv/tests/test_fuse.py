@@ -582,6 +582,40 @@ async def fuse_bad_records(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def fuse_bad_address(dut):
+    """Records naming a row or IO just beyond their memory are bad, and
+    FUSE_PROG leaves such a spare valid and unfused."""
+    descs = hmb_env.build_table("test")[1]
+    rows, width = descs[13].rows, descs[13].width
+    array = {
+        0: record(13, ROW, 0, rows),
+        1: record(13, COLUMN, 1, width),
+        2: record(13, ROW, 1, rows - 1),
+        3: record(13, COLUMN, 2, width - 1),
+    }
+    kinds = [fuse_model.classify(array[i], descs) for i in range(4)]
+    assert kinds == ["bad", "bad", "valid", "valid"], kinds
+    fuse_env.cover_event("bad_address")
+    env, fuse = await fuse_powered(dut, array)
+    failures = []
+    model, errors = await check_loaded(env, fuse, array, collars=[13])
+    failures += errors
+    if (model.next, model.bad) != (4, 2):
+        failures.append("model NEXT %d BAD %d" % (model.next, model.bad))
+
+    # only the spare inside the memory is programmed
+    await fuse.write_word(2, fresh_word(rows=[(0, descs[2].rows), (1, descs[2].rows - 1)],
+                                       cols=[(0, descs[2].width)]))
+    result, errors = await program_and_check(env, fuse, array, "beyond the memory: ")
+    failures += errors
+    if len(result.written) != 1:
+        failures.append("model programs %d records, expected 1" % len(result.written))
+    assert not failures, "\n".join(failures)
+    await final_checks(env, fuse)
+    hmb_env.export_coverage("fuse_bad_address")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def fuse_nothing_and_busy(dut):
     """FUSE_PROG with nothing to program; commands while busy are refused."""
     rng = random.Random(4)
@@ -831,19 +865,26 @@ async def fuse_absent(dut):
 # =============================================================================
 def test_fuse_record_format():
     descs = hmb_env.build_table("test")[1]
-    word = record(13, COLUMN, 2, 0x2A5)
-    assert word >> 31 == 1 and (word >> 23) & 0xFF == 13 and (word >> 22) & 1 == 1
-    assert (word >> 20) & 3 == 2 and (word >> 6) & 0x3FFF == 0x2A5
+    word = record(3, COLUMN, 2, 0x8F)
+    assert word >> 31 == 1 and (word >> 23) & 0xFF == 3 and (word >> 22) & 1 == 1
+    assert (word >> 20) & 3 == 2 and (word >> 6) & 0x3FFF == 0x8F
     for i in range(6):
         lanes = [6 + i, 12 + i, 18 + i, 24 + i, 30 + i]
         parity = sum((word >> b) & 1 for b in lanes if b < 32) & 1
         assert (word >> i) & 1 == parity
-    assert fuse_model.decode(word) == fuse_model.Record(13, COLUMN, 2, 0x2A5)
+    assert fuse_model.decode(word) == fuse_model.Record(3, COLUMN, 2, 0x8F)
     assert fuse_model.classify(word, descs) == "valid"
     assert fuse_model.classify(0, descs) == "blank"
     for bit in range(32):
         assert fuse_model.classify(word ^ (1 << bit), descs) == "bad"
     assert fuse_model.classify(record(2, ROW, 2, 1), descs) == "bad"
+
+    # an address beyond the memory makes the record bad
+    rows, width = descs[13].rows, descs[13].width
+    assert fuse_model.classify(record(13, ROW, 3, rows - 1), descs) == "valid"
+    assert fuse_model.classify(record(13, ROW, 3, rows), descs) == "bad"
+    assert fuse_model.classify(record(13, COLUMN, 0, width - 1), descs) == "valid"
+    assert fuse_model.classify(record(13, COLUMN, 0, width), descs) == "bad"
     assert fuse_model.program_order(word)[0] == 31
     assert fuse_model.program_order(word)[1:] == sorted(
         b for b in range(31) if (word >> b) & 1)
@@ -866,6 +907,14 @@ def test_fuse_sense_and_program():
     again = fuse_model.sense(result.array, descs)
     assert [(s.addr, s.fused, s.fresh) for s in again.words[2].spares if s.valid] == \
         [(7, True, False), (3, True, False)]
+
+    # a spare beyond its memory is left valid and unfused
+    words = {2: fresh_word(rows=[(0, descs[2].rows), (1, 5)], cols=[(0, descs[2].width)])}
+    result = fuse_model.program(words, {}, 0, descs)
+    assert [fuse_model.decode(word) for _, word in result.written] == \
+        [fuse_model.Record(2, ROW, 1, 5)] and not result.error
+    assert [(s.valid, s.fused) for s in result.words[2].spares[:2]] == [(True, False), (True, True)]
+    assert (result.words[2].spares[4].valid, result.words[2].spares[4].fused) == (True, False)
 
 
 def test_fuse_chain_image():
@@ -893,6 +942,7 @@ TESTS = [
     "fuse_array_full",
     "fuse_verify_mismatch",
     "fuse_bad_records",
+    "fuse_bad_address",
     "fuse_nothing_and_busy",
     "fuse_abort",
 ]

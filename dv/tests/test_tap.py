@@ -525,6 +525,58 @@ async def tap_resets(dut):
     hmb_env.export_coverage("tap_resets")
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tap_reset_mid_march(dut):
+    """trst_n alone while a march runs and APB reads go on, then a TAP read in
+    the first scan after it; the clk side is untouched."""
+    env, tap = await tap_powered(dut)
+    program = program_of("march_c")
+    # the 1K-word memory keeps the march running past the TAP read
+    collars = [3, 6]
+    failures = []
+    await env.load_program(program)
+    await env.enable(collars)
+    env.clear_ops()
+    env.monitor_on = True
+    await env.command("TEST")
+    await ClockCycles(dut.clk, 100)
+
+    # APB reads before, during and after the trst_n pulse
+    pulse = cocotb.start_soon(tap.trst())
+    reads = 0
+    while not pulse.done():
+        value = await env.read(REG["ID"])
+        reads += 1
+        if value != ID_VALUE:
+            failures.append("APB read of ID %#x during trst_n" % value)
+    await pulse
+    status = await tap.read(REG["STATUS"])
+    if not status & ST_BUSY:
+        failures.append("TAP read right after trst_n: STATUS %#x in mid-march" % status)
+    if await env.read(REG["STATUS"]) & ST_BUSY == 0:
+        failures.append("the march ended too early to overlap trst_n")
+    tap_env.cover_event("trst_mid_march")
+
+    await env.wait_idle()
+    env.monitor_on = False
+    for cid in collars:
+        desc = env.descs[cid]
+        errors = hmb_env.compare_ops(cid, desc, hmb_env.expand(program, desc), env.ops[cid],
+                                     env.dw)
+        failures += errors[:3]
+        got = await env.mem_status(cid)
+        if got != PASS:
+            failures.append("collar %d %s after trst_n in mid-march" % (
+                cid, STATUS_NAME[got] if got < 7 else got))
+    error = await env.read(REG["ERROR"])
+    if error:
+        failures.append("ERROR %#x after trst_n in mid-march" % error)
+    env.log.info("%d APB reads during the trst_n pulse", reads)
+    assert not failures, "\n".join(failures + tap.violations)
+    await final_checks(env, tap)
+    hmb_env.export_coverage("tap_reset_mid_march")
+
+
 # =============================================================================
 # TAP_EN = 0
 # =============================================================================
@@ -567,6 +619,7 @@ TESTS = [
     "tap_fail_log",
     "tap_contention",
     "tap_resets",
+    "tap_reset_mid_march",
 ]
 
 SOURCES = ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",

@@ -545,7 +545,7 @@ async def slots_and_budget(dut):
                     budget, c, STATUS_NAME[status], len(ops)))
                 continue
             # back to lane cycles, so that distances do not reorder starts
-            shift = 4 + env.descs[c].distance
+            shift = hmb_env.LANE_TO_PORT + env.descs[c].distance
             spans[c] = (ops[0].cycle - shift, ops[-1].cycle - shift)
         error = await env.read(REG["ERROR"])
         if bool(error & ERR_WEIGHT) != bool(skipped):
@@ -766,6 +766,81 @@ async def resets_mid_operation(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def reset_functional_port(dut):
+    """rst_n in the middle of functional writes, with the request held into
+    the first cycles after reset: nothing reaches the SRAM until repair_done."""
+    env = await powered(dut)
+    cid = 0
+    desc = env.descs[cid]
+    mask = (1 << desc.width) - 1
+    bit = 1 << cid
+    failures = []
+
+    def data_of(addr):
+        return (0xA5 ^ (addr * 37)) & mask
+
+    # one write per cycle, each word once, until rst_n has been low a while
+    env.clear_ops()
+    env.monitor_on = True
+    in_reset = []
+
+    async def traffic():
+        for addr in range(desc.words):
+            await RisingEdge(dut.clk)
+            env._set_field("req", cid, 1, 1)
+            env._set_field("we", cid, 1, 1)
+            env._set_field("addr", cid, addr, env.aw)
+            env._set_field("wdata", cid, data_of(addr), env.dw)
+            env._set_field("wmask", cid, mask, env.dw)
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            if not int(dut.rst_n.value) or not int(dut.repair_done.value):
+                in_reset.append((env.cycle, int(dut.mem_req.value) & bit,
+                                 int(dut.func_busy.value) & bit))
+
+    writer = cocotb.start_soon(traffic())
+    watcher = cocotb.start_soon(watch())
+    await ClockCycles(dut.clk, desc.words // 2)
+    await env.reset(6, first_addr=REG["ID"])
+    value, _ = env.first_result
+    if value != ID_VALUE:
+        failures.append("first APB read after reset: ID %#x" % value)
+    await writer
+    # the last write request stays up through the power-on sequence
+    await env.power_on()
+    watcher.cancel()
+    env._set_field("req", cid, 0, 1)
+    env._set_field("we", cid, 0, 1)
+    env.monitor_on = False
+    hmb_env.cover_event("reset_functional")
+
+    leaked = [cycle for cycle, req, busy in in_reset if req]
+    if leaked:
+        failures.append("collar %d: SRAM requests in cycles %r while in reset or before "
+                        "repair_done" % (cid, leaked[:8]))
+    if any(not busy for _, _, busy in in_reset):
+        failures.append("collar %d: func_busy low during reset or power-on" % cid)
+    if not in_reset:
+        failures.append("the watch saw no reset cycle")
+    written = {op.addr for op in env.ops[cid] if op.write}
+    if not written or len(written) >= desc.words:
+        failures.append("%d of %d writes before reset, the reset missed the traffic" % (
+            len(written), desc.words))
+
+    # the writes before reset are kept, the ones during and after it are not
+    for addr in range(desc.words):
+        got = await env.func_access(cid, False, addr)
+        if addr in written and got != data_of(addr):
+            failures.append("address %d reads %#x after reset, written %#x" % (
+                addr, got, data_of(addr)))
+    assert not failures, "\n".join(failures)
+    await final_checks(env)
+    hmb_env.export_coverage("reset_functional_port")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def rrf_random_start(dut):
     """Repair file from random content: collars hold exactly the empty image."""
     env = await powered(dut, seed=7)
@@ -908,6 +983,172 @@ async def abort_and_commands(dut):
 
 
 # =============================================================================
+# 10 Abort in the third repair round
+# =============================================================================
+THIRD_ROUND = 6
+THIRD_ROUND_ROW = 37
+KEPT_IO = 20
+
+
+def third_round_memories():
+    """Collar, fault list and spares valid before REPAIR, for each memory."""
+    row = THIRD_ROUND_ROW
+    third = [fault("SA1", (row << 4) | 3, b) for b in (1, 4, 9, 17, 30)]
+    third += [fault("SA1", 0 * 16 + 5, 7, space="SPARE_ROW"),
+              fault("SA0", 1 * 16 + 9, 11, space="SPARE_ROW")]
+    third += [fault("SA0", (r << 4) | (r % 16), KEPT_IO) for r in (3, 50)]
+    second = [fault("SA0", (5 << 1) | 1, b) for b in (0, 2, 3, 5, 6)]
+    second += [fault("SA0", 0 * 2 + 1, 2, space="SPARE_ROW")]
+    return [
+        (0, [fault("SA0", 9, 3)], Repair()),
+        (2, [fault("SA0", 4 * r, io) for r, io in
+             ((1, 1), (5, 7), (9, 13), (13, 20), (17, 26))], Repair()),
+        (THIRD_ROUND, third, Repair(cols={0: KEPT_IO})),
+        (8, [], Repair()),
+        (12, second, Repair()),
+    ]
+
+
+def repair_fields(repair):
+    fields = [0] * 8
+    for index, row in repair.rows.items():
+        fields[index] = 0x8000 | row
+    for index, io in repair.cols.items():
+        fields[4 + index] = 0x8000 | io
+    return fields
+
+
+async def wait_port_ops(env, cid, count, limit=400000):
+    """Wait until count OPs of a collar have reached its SRAM port."""
+    start = env.cycle
+    while len(env.ops[cid]) < count:
+        await RisingEdge(env.dut.clk)
+        if env.cycle - start > limit:
+            return False
+    return True
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 4, timeout_unit="us")
+async def abort_repair_third_round(dut):
+    """ABORT while a memory runs its third repair round, next to memories that
+    passed, were proven in earlier rounds or are irreparable."""
+    env = await powered(dut)
+    program = program_of("march_c")
+    memories = third_round_memories()
+    collars = [cid for cid, _, _ in memories]
+    outcome = {cid: hmb_env.repair_rounds(env.descs[cid], program, faults, start)
+               for cid, faults, start in memories}
+    starts = {cid: start for cid, _, start in memories}
+    faults_of = {cid: faults for cid, faults, _ in memories}
+
+    # the model must give the round structure the test is built on
+    third = outcome[THIRD_ROUND]
+    assert third.status == "REPAIRED" and len(third.rounds) == 4, \
+        "model: collar %d is not repaired in a third round" % THIRD_ROUND
+    assert [len(step.added.rows) + len(step.added.cols) for step in third.rounds[:3]] == \
+        [1, 1, 1], "model: a round of collar %d adds more than one line" % THIRD_ROUND
+    assert outcome[12].status == "REPAIRED" and len(outcome[12].rounds) == 3
+    assert outcome[0].status == "REPAIRED" and len(outcome[0].rounds) == 2
+    assert outcome[8].status == "PASS" and outcome[2].status == "IRREPARABLE"
+    assert Repair(cols={0: KEPT_IO}) == third.rounds[0].repair
+    assert hmb_env.FaultyMemory(env.descs[THIRD_ROUND], faults_of[THIRD_ROUND]).run(program), \
+        "model: the kept column spare hides no fault"
+
+    # an ABORT on a memory that was not proven takes its status and every
+    # spare of this command, and only those
+    expected = {c: NOT_TESTED for c in range(env.nc)}
+    words = {c: Repair() for c in range(env.nc)}
+    for cid in collars:
+        result = outcome[cid]
+        if cid == THIRD_ROUND:
+            words[cid] = starts[cid]
+        elif result.status == "REPAIRED":
+            expected[cid] = REPAIRED
+            words[cid] = result.repair
+        else:
+            expected[cid] = PASS if result.status == "PASS" else IRREPARABLE
+    plan = expand(program, env.descs[THIRD_ROUND])
+    first_fail = {op.cycle: n for n, op in enumerate(plan)}[third.rounds[2].fails[0].cycle]
+
+    failures = []
+    # abort after the first fail of the third march, then in the fourth
+    for label, count in (("third march", 2 * len(plan) + first_fail + 64),
+                         ("fourth march", 3 * len(plan) + len(plan) // 2)):
+        await env.clear_faults()
+        for cid, faults, start in memories:
+            await env.load_faults(cid, faults)
+            await env.rrf_write(cid, repair_fields(start))
+        await env.run("LOAD", [])
+        await env.write(REG["ERROR"], 0x1F)
+        await env.write(REG["IRQ"], 1)
+        await env.load_program(program)
+        await env.enable(collars)
+        env.clear_ops()
+        env.monitor_on = True
+        await env.command("REPAIR")
+        reached = await wait_port_ops(env, THIRD_ROUND, count)
+        status_before = await env.mem_status(THIRD_ROUND)
+        await env.command("ABORT")
+        hmb_env.cover_command(OPC["ABORT"], True)
+        await env.wait_idle(limit=20000)
+        env.monitor_on = False
+        if not reached:
+            failures.append("%s: collar %d reached %d OPs, never %d" % (
+                label, THIRD_ROUND, len(env.ops[THIRD_ROUND]), count))
+            continue
+        hmb_env.cover_event("abort_third_round")
+        env.log.info("%s: ABORT with collar %d %s after %d OPs", label, THIRD_ROUND,
+                     STATUS_NAME[status_before], len(env.ops[THIRD_ROUND]))
+
+        # marches of the memory in its third round, each under its repair
+        seen = env.ops[THIRD_ROUND]
+        marches = [seen[k:k + len(plan)] for k in range(0, len(seen), len(plan))]
+        for number, part in enumerate(marches):
+            repair = third.rounds[number].repair
+            errors = compare_ops(THIRD_ROUND, env.descs[THIRD_ROUND], plan[:len(part)],
+                                 part, env.dw, repair)
+            failures += ["%s, march %d: %s" % (label, number + 1, e) for e in errors[:3]]
+
+        # status of every memory, repair words and flags
+        got = await env.all_status()
+        for cid in range(env.nc):
+            if got[cid] != expected[cid]:
+                failures.append("%s: collar %d status %s, expected %s" % (
+                    label, cid, STATUS_NAME[got[cid]] if got[cid] < 7 else got[cid],
+                    STATUS_NAME[expected[cid]]))
+            if cid in collars:
+                hmb_env.cover_status(got[cid], "REPAIR")
+        for cid in collars:
+            if expected[cid] == IRREPARABLE:
+                continue
+            repair, fields, flags = await env.rrf_read(cid)
+            if fields != repair_fields(words[cid]) or flags:
+                failures.append("%s: collar %d RRF %s flags %#x, expected %s" % (
+                    label, cid, ["%#06x" % f for f in fields], flags,
+                    ["%#06x" % f for f in repair_fields(words[cid])]))
+
+        # the chains hold the file again
+        status = await env.status()
+        error = await env.read(REG["ERROR"])
+        if status & (ST_BUSY | ST_LOAD_ERROR) or not status & ST_REPAIR_DONE:
+            failures.append("%s: STATUS %#x after the abort" % (label, status))
+        if error & (ERR_CMD | ERR_LOAD):
+            failures.append("%s: ERROR %#x after the abort" % (label, error))
+        if not (await env.read(REG["IRQ"])) & 1:
+            failures.append("%s: IRQ.DONE not set by the aborted command" % label)
+        await env.clear_faults()
+        for cid in collars:
+            if expected[cid] != IRREPARABLE:
+                await check_remap(env, cid, words[cid])
+        for cid in collars:
+            await env.rrf_write(cid, [0] * 8)
+        await env.run("LOAD", [])
+    assert not failures, "\n".join(failures)
+    await final_checks(env)
+    hmb_env.export_coverage("abort_repair_third_round")
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 TESTS = [
@@ -923,7 +1164,9 @@ TESTS = [
     "ra2_latency_early_and_last",
     "resets_mid_operation",
     "rrf_random_start",
+    "reset_functional_port",
     "abort_and_commands",
+    "abort_repair_third_round",
 ]
 
 SOURCES = ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
@@ -952,3 +1195,10 @@ def test_top(results, testcase):
     log = hmb_env.sim_log(NAME, testcase)
     assert total == 1, "%s did not run\n%s" % (testcase, hmb_env.failure_text(log))
     assert failed == 0, "%s failed\n%s" % (testcase, hmb_env.failure_text(log))
+
+
+def test_one_full_depth_collar():
+    """The test build holds exactly one 16K-word memory, the one that
+    march_c_full_depth runs and every other test leaves out."""
+    descs = hmb_env.build_descriptors("test")
+    assert [cid for cid, desc in enumerate(descs) if desc.words == 16384] == [FULL_DEPTH]

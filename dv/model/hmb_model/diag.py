@@ -21,6 +21,9 @@ COUNT_SLACK = 2
 # slot stops (the last OP may follow the returned fail by three cycles)
 STOP_SLACK = 3
 
+# cycles from a lane to the SRAM port of a collar at distance 0
+LANE_TO_PORT = 3
+
 
 class LogEntry(NamedTuple):
     collar: int
@@ -84,7 +87,7 @@ def round_trip(desc):
 def first_return(desc):
     """Earliest cycle, after its issue, that a read's fail reaches the slot:
     lane to port, read latency, compare and the way back."""
-    return 4 + desc.distance + desc.read_lat + 1 + desc.distance
+    return LANE_TO_PORT + desc.distance + desc.read_lat + 1 + desc.distance
 
 
 def effective_stop(stop_n):

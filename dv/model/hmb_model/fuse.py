@@ -64,8 +64,14 @@ def classify(word, descs):
     if record.collar >= len(descs):
         return "bad"
     desc = descs[record.collar]
-    limit = desc.spare_cols if record.kind == COLUMN else desc.spare_rows
-    return "valid" if record.index < limit else "bad"
+    if record.index >= (desc.spare_cols if record.kind == COLUMN else desc.spare_rows):
+        return "bad"
+    return "valid" if in_memory(desc, record.kind, record.addr) else "bad"
+
+
+def in_memory(desc, kind, addr):
+    """A row below the memory's rows, or an IO below its width."""
+    return addr < (desc.width if kind == COLUMN else desc.rows)
 
 
 def program_order(word):
@@ -206,6 +212,8 @@ def program(words, array, next_index, descs, stuck=None, abort_after=None,
         for slot in slots:
             spare = words[cid].spares[slot]
             if not spare.valid or spare.fused:
+                continue
+            if not in_memory(desc, COLUMN if slot >= 4 else ROW, spare.addr):
                 continue
             if abort_after is not None and len(written) >= abort_after:
                 return ProgramResult(words, array, next_index, error, written, pulses)
