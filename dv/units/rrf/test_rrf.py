@@ -173,6 +173,7 @@ class Bench:
         self.base = None
 
         self.sense_cycles = []
+        self.reset_senses = 0
         self.fuse_errs = 0
         self.err_cycles = []
         self.fuse_dones = 0
@@ -202,6 +203,8 @@ class Bench:
         return condition
 
     def finish(self):
+        self.dut._log.info("RESET_SENSE resets=%d first efuse_sense checked in cycle 1"
+                           % self.reset_senses)
         assert not self.errors, "%d errors, first: %s" % (len(self.errors), self.errors[0])
 
     # -------------------------------------------------------------------------
@@ -429,8 +432,17 @@ class Bench:
 
     def _fuse(self, prog):
         dut = self.dut
-        if int(dut.efuse_sense.value):
+        sense = int(dut.efuse_sense.value)
+        if sense:
             self.sense_cycles.append(self.cycle)
+
+        # first sense in the second cycle with rst_n high
+        if self.cycle <= self.reset_end + 1:
+            first = self.cycle == self.reset_end + 1
+            self.check(sense == first, "efuse_sense %d in cycle %d after reset, expected the "
+                       "first sense in cycle 1" % (sense, self.cycle - self.reset_end))
+            self.reset_senses += first
+
         if int(dut.fuse_err.value):
             self.fuse_errs += 1
             self.err_cycles.append(self.cycle)
@@ -668,92 +680,188 @@ async def register_wait_mixed_traffic(dut):
 # =============================================================================
 ROW, COLUMN = fmodel.ROW, fmodel.COLUMN
 
+# record word, then the spare it sets as (collar, slot, address), or None when bad
 BEYOND_RECORDS = [
-    record(0, ROW, 0, 16),          # rows 16, row_bits 4: first row past the end
-    record(0, ROW, 1, 0x3FFF),      # largest address field
-    record(0, COLUMN, 0, 8),        # width 8, io_bits 3
-    record(0, COLUMN, 1, 200),
-    record(1, ROW, 2, 13),          # rows 12, still inside row_bits
-    record(1, COLUMN, 3, 16),       # width 16, io_bits 4
-    record(3, COLUMN, 0, 144),      # width 144, io_bits 8
-    record(3, COLUMN, 1, 255),
-    record(3, COLUMN, 2, 256),
-    record(7, ROW, 0, 1024),        # rows 1024, row_bits 10
-    record(7, ROW, 3, 5000),
-    record(14, ROW, 1, 8),          # rows 8, row_bits 3
-    record(14, COLUMN, 2, 48),      # width 48, io_bits 6
-    record(5, ROW, 0, 39),          # inside the memory
-    record(0, ROW, 1, 5),           # replaces 0x3FFF
-    record(5, ROW, 0, 40),          # replaces an address inside by one beyond
-    record(16, ROW, 0, 3),          # collar beyond NC: bad
-    record(2, ROW, 2, 1),           # two spare rows: bad
-    record(4, COLUMN, 1, 2),        # one spare column: bad
-    record(9, ROW, 1, 3) & ~(1 << 31),  # marker missing: bad
-    record(9, ROW, 1, 3) ^ 1,       # check bit wrong: bad
-    record(15, COLUMN, 3, 63),      # io_bits 6, width 36
+    (record(0, ROW, 0, 15), (0, 0, 15)),            # last row of 16
+    (record(0, ROW, 0, 16), None),                  # first row past the end
+    (record(0, ROW, 1, 0x3FFF), None),              # largest address field
+    (record(0, ROW, 1, 5), (0, 1, 5)),
+    (record(0, COLUMN, 0, 8), None),                # width 8, io_bits 3
+    (record(0, COLUMN, 1, 7), (0, 5, 7)),
+    (record(0, COLUMN, 1, 200), None),              # keeps IO 7
+    (record(1, ROW, 2, 11), (1, 2, 11)),            # rows 12, row_bits 4
+    (record(1, ROW, 2, 12), None),
+    (record(1, ROW, 3, 13), None),
+    (record(1, COLUMN, 3, 16), None),               # width 16, io_bits 4
+    (record(1, COLUMN, 3, 15), (1, 7, 15)),
+    (record(3, COLUMN, 0, 143), (3, 4, 143)),       # width 144, io_bits 8
+    (record(3, COLUMN, 1, 144), None),
+    (record(3, COLUMN, 2, 255), None),
+    (record(3, COLUMN, 3, 256), None),
+    (record(7, ROW, 0, 1023), (7, 0, 1023)),        # rows 1024, row_bits 10
+    (record(7, ROW, 0, 1024), None),                # keeps row 1023
+    (record(7, ROW, 3, 5000), None),
+    (record(14, ROW, 1, 8), None),                  # rows 8, row_bits 3
+    (record(14, ROW, 1, 7), (14, 1, 7)),
+    (record(14, COLUMN, 2, 48), None),              # width 48, io_bits 6
+    (record(5, ROW, 0, 39), (5, 0, 39)),            # rows 40
+    (record(5, ROW, 0, 40), None),                  # keeps row 39
+    (record(16, ROW, 0, 3), None),                  # collar beyond NC
+    (record(2, ROW, 2, 1), None),                   # two spare rows
+    (record(4, COLUMN, 1, 2), None),                # one spare column
+    (record(9, ROW, 1, 3) & ~(1 << 31), None),      # marker missing
+    (record(9, ROW, 1, 3) ^ 1, None),               # check bit wrong
+    (record(15, COLUMN, 3, 35), (15, 7, 35)),       # width 36, io_bits 6
+    (record(15, COLUMN, 3, 36), None),              # keeps IO 35
+    (record(15, ROW, 2, 60), None),                 # rows 60
+    (record(11, COLUMN, 0, 0), (11, 4, 0)),         # the alias target itself
 ]
+
+# spares written through the register port before FUSE_PROG, as
+# (collar, slot, address, programmed)
+BEYOND_WRITES = [
+    (0, 2, 16, False),
+    (0, 3, 0, True),
+    (0, 4, 9, False),
+    (0, 6, 3, True),
+    (2, 0, 19, True),
+    (2, 1, 20, False),
+    (2, 3, 7, False),                               # beyond the two spare rows
+    (2, 4, 31, True),
+    (2, 5, 32, False),
+    (4, 2, 24, False),
+    (4, 4, 11, True),
+    (4, 5, 3, False),                               # beyond the one spare column
+    (7, 1, 1024, False),
+    (7, 6, 64, False),
+    (7, 7, 63, True),
+    (11, 3, 0x2000, False),
+    (11, 5, 16, False),
+    (11, 6, 15, True),
+]
+
+
+def limit_of(cid, slot):
+    desc = DESCS[cid]
+    return desc.width if slot >= 4 else desc.rows
+
+
+def valid_spares(words):
+    """Valid spares of packed words as {(collar, slot): address}."""
+    return {(cid, slot): spare.addr for cid, value in words.items()
+            for slot, spare in enumerate(unpack(value).spares) if spare.valid}
+
+
+def image_spares(bench):
+    """Valid spares that the collars would apply, read back from the chains."""
+    state = int(bench.dut.chain_state.value)
+    position = [0] * NUM_CHAINS
+    result = {}
+    for cid in reversed(range(NC)):
+        desc = DESCS[cid]
+        offset = CHAIN_MAX * desc.chain + position[desc.chain]
+        image = state >> offset & ((1 << desc.img_len) - 1)
+        repair = fmodel.image_repair(desc, image)
+        result.update({(cid, index): addr for index, addr in repair.rows.items()})
+        result.update({(cid, 4 + index): addr for index, addr in repair.cols.items()})
+        position[desc.chain] += desc.img_len
+    return result
+
+
+def check_no_alias(bench, expected, what):
+    """The chains apply exactly the expected spares, each inside its memory."""
+    seen = image_spares(bench)
+    for (cid, slot), addr in sorted(seen.items()):
+        bench.check((cid, slot) in expected and addr < limit_of(cid, slot),
+                    "%s: collar %d spare %d applies address %d (limit %d), expected %s"
+                    % (what, cid, slot, addr, limit_of(cid, slot), expected.get((cid, slot))))
+    for key, addr in sorted(expected.items()):
+        bench.check(seen.get(key) == addr, "%s: collar %d spare %d applies %s, expected %d"
+                    % ((what,) + key + (seen.get(key), addr)))
 
 
 @cocotb.test(timeout_time=1000, timeout_unit="us")
 async def fuse_addresses_beyond_memory(dut):
-    """Sense, distribute and program records whose row or IO lies beyond the memory."""
+    """Records whose row or IO lies beyond the memory are bad and repair
+    nothing, while valid records beside them still merge. FUSE_PROG leaves
+    valid spares beyond the memory unfused and writes no record for them."""
     bench = Bench(dut, seed=21)
-    array = dict(enumerate(BEYOND_RECORDS))
+    array = {index: word for index, (word, _) in enumerate(BEYOND_RECORDS)}
+    kept = {}
+    for _, spare in BEYOND_RECORDS:
+        if spare is not None:
+            kept[spare[:2]] = spare[2]
+    bad = sum(spare is None for _, spare in BEYOND_RECORDS)
     await bench.start(array=array)
     await bench.power_on()
 
+    # power-on sense and load
     expected = fmodel.sense(array, DESCS, records=FUSE_RECORDS)
     words = {cid: pack(word) for cid, word in expected.words.items()}
-    bench.check(int(dut.next_rec.value) == expected.next, "NEXT %d, expected %d"
-                % (int(dut.next_rec.value), expected.next))
-    bench.check(int(dut.bad_recs.value) == expected.bad, "BAD %d, expected %d"
-                % (int(dut.bad_recs.value), expected.bad))
-    bench.check(bench.fuse_errs == expected.bad, "%d err pulses for %d bad records"
-                % (bench.fuse_errs, expected.bad))
+    bench.check(expected.bad == bad and valid_spares(words) == kept,
+                "model: %d bad records and spares %s, expected %d and %s"
+                % (expected.bad, valid_spares(words), bad, kept))
+    bench.check(int(dut.next_rec.value) == len(array), "NEXT %d, expected %d"
+                % (int(dut.next_rec.value), len(array)))
+    bench.check(int(dut.bad_recs.value) == bad, "BAD %d, expected %d"
+                % (int(dut.bad_recs.value), bad))
+    bench.check(bench.fuse_errs == bad, "%d err pulses for %d bad records"
+                % (bench.fuse_errs, bad))
     bench.check(bench.fuse_dones == 0, "done pulse at power-on")
     seen = await bench.read_file()
     bench.compare_file(seen, words, "power-on sense")
     check_images(bench, words, "power-on load")
-    for cid, word in sorted(expected.words.items()):
-        desc = DESCS[cid]
-        for slot, spare in enumerate(word.spares):
-            bits = desc.row_bits if slot < 4 else desc.io_bits
-            limit = desc.rows if slot < 4 else desc.width
-            if spare.valid and spare.addr >= limit:
-                dut._log.info("FUSE_BEYOND collar=%d spare=%d address=%d limit=%d image=%d"
-                              % (cid, slot, spare.addr, limit, spare.addr & ((1 << bits) - 1)))
+    check_no_alias(bench, kept, "power-on load")
+    for index, (word, spare) in enumerate(BEYOND_RECORDS):
+        fields = fmodel.decode(word)
+        slot = fields.slot
+        if spare is None and fields.collar < NC and slot < 8 and \
+                fields.addr >= limit_of(fields.collar, slot):
+            dut._log.info("FUSE_BEYOND record=%d collar=%d spare=%d address=%d limit=%d "
+                          "file=%s" % (index, fields.collar, slot, fields.addr,
+                                       limit_of(fields.collar, slot),
+                                       show(seen[fields.collar])))
 
-    # valid spares beyond the memory, and beyond the descriptor's counts
+    # register writes keep addresses beyond the memory as written
     rng = bench.rng
     changes = {}
-    for cid, spares in ((0, [(4, 9), (5, 0x3FFF), (6, 8)]), (2, [(0, 20), (3, 7), (5, 1)]),
-                        (4, [(2, 24), (5, 12), (6, 3)]), (7, [(1, 1024), (7, 64)]),
-                        (11, [(3, 0x2000), (4, 16)])):
-        word = unpack(words[cid])
-        for slot, addr in spares:
-            word.spares[slot] = fmodel.Spare(valid=True, fused=False, fresh=rng.random() < 0.5,
-                                             addr=addr)
+    for cid, slot, addr, _ in BEYOND_WRITES:
+        word = unpack(changes.get(cid, words[cid]))
+        word.spares[slot] = fmodel.Spare(valid=True, fused=False, fresh=rng.random() < 0.5,
+                                         addr=addr)
         changes[cid] = pack(word)
     await bench.write_file(changes)
     words.update(changes)
+    seen = await bench.read_file()
+    bench.compare_file(seen, words, "file after the register writes")
+    checks = bench.load_checks
+    bench.pulse("load_req")
+    await bench.until(lambda: bench.load_checks == checks + 1, 2000, "load of the written file")
 
+    # FUSE_PROG programs only the spares inside their memory
     result = fmodel.program({cid: unpack(value) for cid, value in words.items()}, array,
-                            expected.next, DESCS, records=FUSE_RECORDS)
+                            len(array), DESCS, records=FUSE_RECORDS)
+    planned = [(cid, slot, addr) for cid, slot, addr, programmed in BEYOND_WRITES if programmed]
+    written = [(fields.collar, fields.slot, fields.addr)
+               for fields in (fmodel.decode(word) for _, word in result.written)]
+    bench.check(written == planned and not result.error, "model: FUSE_PROG writes %s, "
+                "expected %s" % (written, planned))
     errs, pulses, blows = bench.fuse_errs, len(bench.prog_pulses), bench.efuse_blows()
     bench.pulse("prog_start")
     await bench.until(lambda: bench.fuse_dones == 1, 60000, "FUSE_PROG done")
     await bench.next(4)
 
-    programmed = await bench.peek(range(expected.next, result.next + 2))
-    for index in range(expected.next, result.next + 2):
+    end = len(array) + len(planned)
+    programmed = await bench.peek(range(len(array), end + 2))
+    for index in range(len(array), end + 2):
         bench.check(programmed[index] == result.array.get(index, 0),
                     "record %d holds %#010x, expected %#010x"
                     % (index, programmed[index], result.array.get(index, 0)))
     bench.check(bench.prog_pulses[pulses:] == result.pulses, "program pulses %s, expected %s"
                 % (bench.prog_pulses[pulses:], result.pulses))
-    bench.check(int(dut.next_rec.value) == result.next, "NEXT %d after FUSE_PROG, expected %d"
-                % (int(dut.next_rec.value), result.next))
-    bench.check(bench.fuse_errs == errs and not result.error, "err pulse during FUSE_PROG")
+    bench.check(int(dut.next_rec.value) == end, "NEXT %d after FUSE_PROG, expected %d"
+                % (int(dut.next_rec.value), end))
+    bench.check(bench.fuse_errs == errs, "err pulse during FUSE_PROG")
     bench.check(bench.efuse_counts() == (0, 0), "eFuse protocol errors and short pulses %s"
                 % (bench.efuse_counts(),))
     bench.check(bench.efuse_blows() - blows == len(result.pulses), "%d bits blown, expected %d"
@@ -761,26 +869,51 @@ async def fuse_addresses_beyond_memory(dut):
     words = {cid: pack(word) for cid, word in result.words.items()}
     seen = await bench.read_file()
     bench.compare_file(seen, words, "fused flags after FUSE_PROG")
+    for cid, slot, addr, programmed in BEYOND_WRITES:
+        spare = unpack(seen[cid]).spares[slot]
+        bench.check(spare.valid and spare.addr == addr and spare.fused == programmed,
+                    "collar %d spare %d after FUSE_PROG: valid %d fused %d address %d, "
+                    "expected valid, fused %d, address %d"
+                    % (cid, slot, spare.valid, spare.fused, spare.addr, programmed, addr))
 
-    # a reset senses the new records back with their full addresses
+    # a reset senses the new records and nothing beyond the memory
     bench.reset(4)
     await bench.power_on()
     again = fmodel.sense(result.array, DESCS, records=FUSE_RECORDS)
     words = {cid: pack(word) for cid, word in again.words.items()}
+    restored = dict(kept)
+    restored.update({(cid, slot): addr for cid, slot, addr in planned})
+    bench.check(valid_spares(words) == restored and again.bad == bad,
+                "model: sense after FUSE_PROG gives %s with %d bad, expected %s with %d"
+                % (valid_spares(words), again.bad, restored, bad))
     check_images(bench, words, "power-on load after FUSE_PROG")
+    check_no_alias(bench, restored, "power-on load after FUSE_PROG")
     seen = await bench.read_file()
     bench.compare_file(seen, words, "sense after FUSE_PROG")
-    bench.check(int(dut.next_rec.value) == again.next, "NEXT after the second sense")
-    dut._log.info("FUSE_BEYOND records=%d programmed=%d next=%d bad=%d"
-                  % (len(array), len(result.written), again.next, again.bad))
+    bench.check(int(dut.next_rec.value) == end, "NEXT %d after the second sense, expected %d"
+                % (int(dut.next_rec.value), end))
+    bench.check(int(dut.bad_recs.value) == bad, "BAD %d after the second sense, expected %d"
+                % (int(dut.bad_recs.value), bad))
+    dut._log.info("FUSE_BEYOND records=%d bad=%d merged=%d programmed=%d skipped=%d next=%d"
+                  % (len(array), bad, len(kept), len(planned),
+                     len(BEYOND_WRITES) - len(planned), end))
     bench.finish()
 
 
 # =============================================================================
 # eFuse sense latency
 # =============================================================================
+def draw_address(rng, cid, kind, beyond=0.1):
+    """A row or IO inside the memory, or with the given share one beyond it."""
+    limit = DESCS[cid].width if kind == COLUMN else DESCS[cid].rows
+    if rng.random() < beyond:
+        return rng.randrange(limit, 1 << 14)
+    return rng.randrange(limit)
+
+
 def latency_array(rng):
-    """Valid records in runs on one collar, replacements, two bad records."""
+    """Valid records in runs on one collar, replacements, records beyond the
+    memory and three other bad records."""
     array = {}
     index = 0
     for _ in range(12):
@@ -790,11 +923,14 @@ def latency_array(rng):
             kind = rng.choice([k for k, count in ((ROW, desc.spare_rows),
                                                   (COLUMN, desc.spare_cols)) if count])
             count = desc.spare_rows if kind == ROW else desc.spare_cols
-            array[index] = record(cid, kind, rng.randrange(count), rng.randrange(1 << 14))
+            array[index] = record(cid, kind, rng.randrange(count),
+                                  draw_address(rng, cid, kind, 0.2))
             index += 1
     array[index] = record(NC, ROW, 0, 1)
     array[index + 1] = record(3, ROW, 1, 7) ^ 0x4
     array[index + 2] = record(15, COLUMN, 0, 5)
+    array[index + 3] = record(7, ROW, 2, 1024)
+    array[index + 4] = record(3, COLUMN, 1, 144)
     return array
 
 
@@ -803,8 +939,15 @@ def full_array(rng):
     for index in range(FUSE_RECORDS):
         cid = index % NC
         desc = DESCS[cid]
-        array[index] = record(cid, ROW, rng.randrange(desc.spare_rows), rng.randrange(1 << 14))
+        array[index] = record(cid, ROW, rng.randrange(desc.spare_rows),
+                              draw_address(rng, cid, ROW))
     return array
+
+
+def merge_counts(array):
+    """Valid and bad records that a sense on a cleared file reads."""
+    result = fmodel.sense(array, DESCS, records=FUSE_RECORDS)
+    return result.next - result.bad, result.bad
 
 
 def check_images(bench, words, what):
@@ -865,11 +1008,14 @@ async def sense_latency(dut):
     first, last = bench.sense_cycles[0] - start, bench.sense_cycles[-1] - start
     merge_end = max([cycle for cycle, _, _ in bench.fuse_writes] or [start]) - start
     load = bench.repair_at - bench.sensed_at
-    dut._log.info("FUSE_SENSE_TIME latency=%d records=%d first=%d last=%d merged=%d "
-                  "ready=%d sensed=%d repair_done=%d register_read=%d"
-                  % (latency, expected.reads, first, last, merge_end, bench.ready_at - start,
-                     bench.sensed_at - start, bench.repair_at - start,
+    valid, bad = merge_counts(array)
+    dut._log.info("FUSE_SENSE_TIME latency=%d records=%d valid=%d bad=%d first=%d last=%d "
+                  "merged=%d ready=%d sensed=%d repair_done=%d register_read=%d"
+                  % (latency, expected.reads, valid, bad, first, last, merge_end,
+                     bench.ready_at - start, bench.sensed_at - start, bench.repair_at - start,
                      first_read.granted - start))
+    bench.check(valid >= 20 and bad >= 5, "stimulus merges %d records with %d bad" % (valid, bad))
+    bench.check(first == 1, "first efuse_sense in cycle %d after reset, expected 1" % first)
     # a record takes the sense latency plus one cycle while the queue has room
     bound = (expected.reads - 1) * (latency + 1) + NC + 8
     bench.check(last - first <= bound, "sense of %d records took %d cycles, bound %d"
@@ -884,7 +1030,7 @@ async def sense_latency(dut):
     await bench.write_file(words)
     current = {cid: unpack(words[cid]) if cid in words else expected.words[cid]
                for cid in range(NC)}
-    more = {expected.next + k: record(cid, ROW, 0, rng.randrange(1 << 14))
+    more = {expected.next + k: record(cid, ROW, 0, draw_address(rng, cid, ROW, 0.2))
             for k, cid in enumerate(sorted(words))}
     array.update(more)
     await bench.preload(more)
@@ -912,7 +1058,48 @@ async def sense_latency(dut):
                         start=bench.reset_end)
     bench.check(int(dut.next_rec.value) == FUSE_RECORDS, "NEXT %d on a full array"
                 % int(dut.next_rec.value))
+
+    # spares beyond the memory are not left to program on a full array
+    words = sensed_words(array)
+    changes = {}
+    for cid, slot, addr in ((7, 1, DESCS[7].rows), (3, 6, DESCS[3].width + 56)):
+        word = unpack(changes.get(cid, words[cid]))
+        word.spares[slot] = fmodel.Spare(valid=True, fresh=True, addr=addr)
+        changes[cid] = pack(word)
+    await bench.write_file(changes)
+    words.update(changes)
+    await full_array_program(bench, array, words, False)
+
+    # a spare inside the memory ends FUSE_PROG with an error
+    word = unpack(words[3])
+    word.spares[7] = fmodel.Spare(valid=True, fresh=True, addr=DESCS[3].width - 1)
+    words[3] = pack(word)
+    await bench.write_file({3: words[3]})
+    await full_array_program(bench, array, words, True)
     bench.finish()
+
+
+async def full_array_program(bench, array, words, error):
+    """FUSE_PROG on a full array: no pulse, the file unchanged, and an err
+    pulse only when a spare inside its memory is left to program."""
+    dut = bench.dut
+    plan = fmodel.program({cid: unpack(value) for cid, value in words.items()}, array,
+                          FUSE_RECORDS, DESCS, records=FUSE_RECORDS)
+    bench.check(plan.error == error and not plan.written, "model: FUSE_PROG on a full array "
+                "gives error %d with %d records" % (plan.error, len(plan.written)))
+    errs, dones, pulses = bench.fuse_errs, bench.fuse_dones, len(bench.prog_pulses)
+    bench.pulse("prog_start")
+    await bench.until(lambda: bench.fuse_dones == dones + 1, 4000, "FUSE_PROG done")
+    await bench.next(4)
+    raised = bench.fuse_errs - errs
+    bench.check(bool(raised) == error, "FUSE_PROG on a full array raised %d err pulses, "
+                "expected %s" % (raised, "an error" if error else "none"))
+    bench.check(len(bench.prog_pulses) == pulses and not bench.prog_high,
+                "program pulse on a full array")
+    bench.check(int(dut.next_rec.value) == FUSE_RECORDS, "NEXT %d after FUSE_PROG on a full "
+                "array" % int(dut.next_rec.value))
+    seen = await bench.read_file()
+    bench.compare_file(seen, words, "FUSE_PROG on a full array")
 
 
 # =============================================================================
@@ -1000,7 +1187,10 @@ async def load_request_first_cycle(dut):
     array = {}
     for index, cid in enumerate((15, 14, 12, 9, 3, 0, 15, 7)):
         desc = DESCS[cid]
-        array[index] = record(cid, ROW, rng.randrange(desc.spare_rows), rng.randrange(1 << 14))
+        array[index] = record(cid, ROW, rng.randrange(desc.spare_rows),
+                              draw_address(rng, cid, ROW, 0.0))
+    # one record beyond the memory among them
+    array[len(array)] = record(3, ROW, 2, DESCS[3].rows)
     await bench.start(array=array)
     await bench.power_on()
     words = sensed_words(array)
@@ -1040,7 +1230,7 @@ async def reset_mid_program(dut):
     words = {cid: pack(word) for cid, word in sensed.words.items()}
     word = unpack(words[3])
     word.spares[0] = fmodel.Spare(valid=True, addr=0x15)
-    word.spares[5] = fmodel.Spare(valid=True, fresh=True, addr=0x2AAA)
+    word.spares[5] = fmodel.Spare(valid=True, fresh=True, addr=0x6A)
     words[3] = pack(word)
     await bench.write_file({3: words[3]})
     plan = fmodel.program({cid: unpack(value) for cid, value in words.items()}, array,
@@ -1077,7 +1267,7 @@ async def reset_mid_program(dut):
     # the spare cut in mid-record is programmed again behind the bad record
     words = {cid: pack(word) for cid, word in after.words.items()}
     word = unpack(words[3])
-    word.spares[5] = fmodel.Spare(valid=True, fresh=True, addr=0x2AAA)
+    word.spares[5] = fmodel.Spare(valid=True, fresh=True, addr=0x6A)
     words[3] = pack(word)
     await bench.write_file({3: words[3]})
     plan = fmodel.program({cid: unpack(value) for cid, value in words.items()},
