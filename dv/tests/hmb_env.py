@@ -6,6 +6,7 @@ import os
 import pathlib
 import random
 import sys
+from xml.etree import ElementTree
 
 import cocotb
 from cocotb.clock import Clock
@@ -901,7 +902,10 @@ def sim_run(name, toplevel, module, testcase=None, seed=1, label=None, test_dir=
             pass
     if not results.exists():
         return 0, 1
-    return get_results(results)
+    # a skipped cocotb test ran nothing, so it counts as a failure
+    tests, failures = get_results(results)
+    skipped = sum(1 for _ in ElementTree.parse(results).iter("skipped"))
+    return tests, failures + skipped
 
 
 def sim_run_many(name, toplevel, module, testcases, seed=1, jobs=None):
