@@ -31,15 +31,30 @@ The builds used are listed below.
    * - test
      - ``rtl/hmb_test.f``
      - 16, one per collar
-     - ``dv/tests/test_top.py``
+     - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``
+   * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
+     - ``rtl/hmb_test.f``
+     - 16, one per collar
+     - ``test_diag.py``
+   * - test, every option 0
+     - ``rtl/hmb_test.f``
+     - 16, one per collar
+     - ``fuse_absent``, ``tap_absent``, ``fail_log_absent``
    * - load
      - ``rtl/hmb_load.f``
      - none (read data tied to zero)
-     - ``dv/tests/test_power_on.py``
+     - ``test_power_on.py``, ``fuse_power_on_load``
 
-``make test`` runs them through pytest. The test build is compiled once and
-its tests run in parallel simulator processes. ``HMB_SEED`` selects another
-seed.
+The test files are in ``dv/tests``. ``make test`` runs them through pytest,
+and ``make test-top`` runs the top-level files alone. Each build is compiled
+once and its tests run in parallel simulator processes. ``HMB_SEED`` selects
+another seed.
+
+The test build holds exactly one full-depth (16K-word) memory, collar 7.
+Only ``march_c_full_depth`` runs a march on it to the end, so the regression
+runs one full-depth memory. ``fuse_nothing_and_busy`` starts a TEST on it
+and aborts it after 30 cycles. ``test_one_full_depth_collar`` checks the
+descriptor table for this.
 
 2. SRAM Model
 =============
@@ -143,7 +158,7 @@ The top-level tests are listed below in order of priority.
    * - ``fail_attribution``
      - Nine fault maps under REPAIR, each checked for status, coverage, minimum spares, retest OPs with the repair and remap in functional mode (section 4.2).
    * - ``slots_and_budget``
-     - 15 memories under budgets of 4095, 64 and 35. Port cycles are moved back by ``4 + distance`` to lane cycles. Memories start in collar order, the running weight never exceeds the budget, at most eight run at once and eight do run with the full budget. A memory heavier than the budget is SKIPPED with ERROR.WEIGHT and has no OP.
+     - 15 memories under budgets of 4095, 64 and 35. Port cycles are moved back by ``3 + distance`` to lane cycles. Memories start in collar order, the running weight never exceeds the budget, at most eight run at once and eight do run with the full budget. A memory heavier than the budget is SKIPPED with ERROR.WEIGHT and has no OP.
    * - ``ra2_latency``
      - 15 memories at once, each with a staircase of cells that leaves no single cell and uses every spare. For each memory the cycles from the later of its last failing read and its last OP to the report are printed and must be at most 1,024.
    * - ``ra2_latency_early_and_last``
@@ -153,7 +168,11 @@ The top-level tests are listed below in order of priority.
    * - ``rrf_random_start``
      - Power-on on another seed of random initial state. Every word reads zero and every collar shows no remap on every row.
    * - ``abort_and_commands``
-     - DIAG, FUSE_SENSE, FUSE_PROG, RESUME and unknown opcodes while idle set ERROR.CMD, ABORT while idle does nothing. A command and idle-only writes while busy give ERROR.CMD and PSLVERR and leave the march untouched. ABORT in mid-march, after the last OP (analysis) and during the chain load, each followed by status, repair file, ``repair_done``, ``func_busy`` and remap checks, and a final REPAIR run.
+     - RESUME and unknown opcodes while idle set ERROR.CMD, ABORT while idle does nothing. A command and idle-only writes while busy give ERROR.CMD and PSLVERR and leave the march untouched. ABORT in mid-march, after the last OP (analysis) and during the chain load, each followed by status, repair file, ``repair_done``, ``func_busy`` and remap checks, and a final REPAIR run.
+   * - ``reset_functional_port``
+     - ``rst_n`` in the middle of functional writes on collar 0, one per cycle, with the request held through reset and power-on and an APB read in the first cycle after reset. No request reaches the SRAM port while ``rst_n`` is low or ``repair_done`` is low, ``func_busy`` stays high in that time, and the words written before reset read back afterwards.
+   * - ``abort_repair_third_round``
+     - REPAIR on five memories: one PASS, one IRREPARABLE, one repaired in the first round, one whose first spare row is faulty (repaired in the second round) and one whose first two spare rows are faulty and which holds a column spare from before the command, so that it needs a third round (section 4.4). ABORT comes once after the first fail of the third march of that memory and once in its fourth march. Afterwards that memory is NOT_TESTED and its word holds only the column spare from before, the memories proven in the first and second rounds are REPAIRED with their spares and no fresh flag, the others keep PASS and IRREPARABLE, every memory not enabled is NOT_TESTED, the chains hold the file and IRQ.DONE is set. The marches before the abort match the plan under the repair of their round.
    * - ``power_on_load_time``
      - Load build. Cycles from STATUS.RRF_READY rising to ``repair_done``, measured by polling STATUS, must be at most 5,000. A LOAD of one row spare and one column spare per collar is then checked at the SRAM ports of seven collars.
 
@@ -199,20 +218,265 @@ The fault maps of ``fail_attribution`` are listed below.
 4.3 Measured figures
 --------------------
 
-Each measured target is a test that prints its figure and fails above the
-target. The printed lines are listed below.
+Each measured target is a test that prints its figure and fails when the
+target is missed. The printed lines are listed below with the test and the
+make target that runs it.
 
 .. list-table:: Printed figures
    :header-rows: 1
 
    * - Line
+     - Test (make target)
      - Target
    * - ``MARCH_C collar=<c> ... overhead=<n>``
+     - ``march_c_every_collar``, ``march_c_full_depth`` (``make test-top``)
      - At most 16 cycles for every collar.
    * - ``RA2_LATENCY collar=<c> cycles=<n>``
+     - ``ra2_latency``, ``ra2_latency_early_and_last`` (``make test-top``)
      - At most 1,024 cycles.
    * - ``POWER_ON_LOAD cycles=<n>``
+     - ``power_on_load_time`` (``make test-power-on``)
      - At most 5,000 cycles.
+   * - ``FUSE_POWER_ON cycles=<n>``
+     - ``fuse_power_on_load`` (``make test-top``)
+     - At most 5,000 cycles from the last sensed record.
+   * - ``normalized repair rate <r>%``, then one line per miss
+     - ``normalized_repair_rate_run`` on the RA bench (``make nrr``)
+     - At least 99.9% over 20,000 maps.
+
+The test build covers every distance (0 to 6) and every read latency (1 to 3),
+and distance 6 with each read latency, but not every pair of the two. The
+start overhead grows with the distance and not with the read latency.
+
+4.4 Repair rounds
+-----------------
+
+The memories of ``abort_repair_third_round`` run March C. Their expected
+rounds come from ``hmb_model.rounds.repair_rounds``, and each round adds one
+line, so the spare indexes are fixed by the specification. The memories are
+listed below.
+
+.. list-table:: Memories of abort_repair_third_round
+   :header-rows: 1
+
+   * - Collar
+     - Faults
+     - Model rounds
+     - After the abort
+   * - 0
+     - One stuck-at cell.
+     - Row on spare row 0, retest passes.
+     - REPAIRED, row spare 0.
+   * - 2
+     - Five cells on five rows and five IOs, two and two spares.
+     - Not solvable.
+     - IRREPARABLE.
+   * - 6
+     - Five failing bits in one word of row 37, stuck cells in spare rows 0 and 1, and a stuck IO 20 covered by column spare 0 written before the command.
+     - Row 37 on spare rows 0, 1 and 2 in three rounds, the third retest passes.
+     - NOT_TESTED, column spare 0 only.
+   * - 8
+     - None.
+     - PASS.
+     - PASS.
+   * - 12
+     - Five failing bits in one word of row 5 and a stuck cell in spare row 0.
+     - Row 5 on spare rows 0 and 1, the second retest passes before the abort.
+     - REPAIRED, row spares 0 and 1.
+
+4.5 Other top-level files
+-------------------------
+
+The diagnosis tests of ``test_diag.py`` run on the test build without the
+fuse controller and the TAP. They compare the fail log, the stops and the
+SRAM-port sequence with ``hmb_model.diag``, and are listed below.
+
+.. list-table:: Diagnosis tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``design_review``
+     - March C stopped on the nth fail of up(r0,w1) and resumed, at distance 6 with read latency 3 and at distance 0. The whole log and the port OPs match the model.
+   * - ``stop_boundary``, ``stop_reversal``, ``stop_loop``, ``stop_pause``
+     - Stops aimed at an element boundary, the last read before a direction reversal, the loop back of a loop body and a retention pause, for n = 1, 2 and a drawn n. After a stop in a pause the next OP follows RESUME by the resume latency plus the pause cycles left.
+   * - ``overflow_and_dump``
+     - More than 128 fails without a stop, dumps while running and after, the pointer wrap, zero entries above COUNT and STOP_N above 96.
+   * - ``commands_while_stopped``
+     - TEST, DIAG, RESUME and ABORT while stopped and while running, DIAG with nothing enabled and with a memory over the budget.
+   * - ``reset_while_stopped``
+     - ``rst_n`` while stopped, an APB access in the first cycle after reset, then a full DIAG.
+   * - ``last_read_before_end``
+     - STOP_N reached on the last read before END. The memory completes and the next one runs.
+   * - ``fail_log_absent``
+     - ``FAIL_LOG_EN`` = 0. Reset, power-on, DIAG and RESUME refused, FLOG registers zero, a TEST run.
+
+The fuse tests of ``test_fuse.py`` compare the fuse array, the program
+pulses, the senses and the repair register file with ``hmb_model.fuse``, and
+are listed below.
+
+.. list-table:: Fuse tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``fuse_field_repair``
+     - A wafer-sort row spare, a new field fault, REPAIR, FUSE_PROG and a reset that loads the union.
+   * - ``fuse_field_on_fused_row``
+     - The same with the field fault on the fused spare row itself.
+   * - ``fuse_three_rounds``
+     - Wafer sort, final test and field rounds appended. Every power-on loads their union.
+   * - ``fuse_reset_sense``
+     - ``rst_n`` in mid-sense, during the merge and during FUSE_SENSE.
+   * - ``fuse_reset_prog``
+     - ``rst_n`` between two bits of a record. The record is bad at the next sense and the spare is programmed again in a new record.
+   * - ``fuse_array_full``
+     - The last record programmed, then FUSE_PROG on a full array.
+   * - ``fuse_verify_mismatch``
+     - A stuck fuse bit fails the verify. NEXT moves on and the command ends.
+   * - ``fuse_bad_records``
+     - Bad records of every kind, a replacing record and the blank end.
+   * - ``fuse_bad_address``
+     - Records naming the row or IO just beyond their memory are bad and those just inside are merged. FUSE_PROG programs only the spare inside its memory and leaves the others valid and unfused.
+   * - ``fuse_nothing_and_busy``
+     - FUSE_PROG with nothing to program, and commands while busy refused.
+   * - ``fuse_abort``
+     - ABORT in FUSE_PROG ends after the record in progress. ABORT does not stop FUSE_SENSE.
+   * - ``fuse_power_on_load``
+     - Load build. A record for every collar, and the cycles from the last sensed record to ``repair_done``.
+   * - ``fuse_absent``
+     - ``FUSE_EN`` = 0. Fuse ports inactive, fuse commands refused, FUSE_STATUS zero.
+
+The TAP tests of ``test_tap.py`` drive ``tck`` through cocotbext-jtag with a
+monitor of the TAP controller, and are listed below.
+
+.. list-table:: TAP tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``tap_instructions``
+     - IDCODE after power-up, IR capture, BYPASS and unknown codes, the REG_ACCESS length, and ``trst_n`` with ``tck`` stopped from random states.
+   * - ``tap_registers``
+     - REG_ACCESS reads, writes and refused accesses with ``tck`` at 50 MHz.
+   * - ``tap_slow_clock``
+     - The same register accesses and a LOAD with ``tck`` at 2.5 MHz.
+   * - ``tap_full_test``
+     - A TEST started, watched and read out through the TAP alone.
+   * - ``tap_fail_log``
+     - A DIAG run with fails, its fail log dumped through the TAP.
+   * - ``tap_contention``
+     - APB and TAP writes to one register and to CMD close together. Each access completes and APB goes first in a shared cycle.
+   * - ``tap_resets``
+     - ``trst_n`` in Shift-DR, ``trst_n`` and ``rst_n`` each alone with an access in flight, and accesses right after each reset.
+   * - ``tap_reset_mid_march``
+     - ``trst_n`` alone while a March C runs on two memories (one of 1K words) and APB reads go on, then a TAP read of STATUS in the first scan after it. The APB reads, the port OPs, the memory status and ERROR are untouched.
+   * - ``tap_absent``
+     - ``TAP_EN`` = 0. ``tdo`` and ``tdo_en`` stay low and REG_ACCESS changes nothing.
+
+4.6 Resets
+----------
+
+Each reset alone, in mid-traffic and with an access in the first cycle after
+it, is covered by the tests listed below.
+
+.. list-table:: Reset cases
+   :header-rows: 1
+
+   * - Reset
+     - In mid-traffic
+     - First access after it
+   * - ``rst_n``
+     - ``resets_mid_operation`` (march, chain load), ``reset_functional_port`` (functional writes), ``reset_while_stopped``, ``fuse_reset_sense``, ``fuse_reset_prog``, ``tap_resets`` (TAP access in flight)
+     - APB read with its setup phase in the first cycle in every case, functional request held into that cycle in ``reset_functional_port``, TAP write in ``tap_resets``
+   * - ``trst_n``
+     - ``tap_resets`` (Shift-DR, access in flight), ``tap_reset_mid_march`` (march and APB reads)
+     - IDCODE scan in ``tap_resets``, REG_ACCESS read in ``tap_reset_mid_march``
+
+4.7 Repair storage bench
+------------------------
+
+The unit bench ``dv/units/rrf`` runs ``hmb_rrf``, ``hmb_fuse`` and
+``hmb_rdist`` of the test build with their bound checkers, the eFuse model
+and a shift-register model of each repair chain. The testbench drives the
+RA2, scheduler and register ports of the repair register file and the fuse
+and load commands. A monitor checks every grant against the priority order
+and register wait of section 11.1 of the interface specification, and every
+read on the five ports against a model of the file. After every load the
+chain check must pass and each chain must hold the images of the words that
+the distribution read. After every reset the first ``efuse_sense`` must be
+raised in the second cycle with ``rst_n`` high. Fuse records, NEXT, BAD and
+the program pulses are compared with ``hmb_model.fuse``. Each test runs at
+an eFuse sense latency of 2 cycles, and ``sense_latency`` also runs at 1, 3,
+4, 8 and 16 cycles. The tests are listed below.
+
+.. list-table:: Repair storage bench tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``register_wait_ra2_stream``
+     - 400 register reads and writes back to back against an RA2 write in
+       every cycle, with a chain load waiting behind the stream. Every access
+       is granted at most 4 cycles after its request, the file matches the
+       model and the load completes once the stream stops.
+   * - ``register_wait_mixed_traffic``
+     - Register accesses against RA2 write bursts, scheduler reads and writes
+       and back-to-back chain loads for 9,000 cycles, with the same wait
+       bound and at least 10 loads checked.
+   * - ``fuse_addresses_beyond_memory``
+     - 33 records with rows and IOs on both sides of each memory's limit,
+       among other bad records. Every record beyond its memory is counted in
+       BAD and raises an error, an earlier valid record for the same spare is
+       kept, and valid records beside them merge. The chains apply exactly
+       the expected spares, none of them through the low bits of an address
+       beyond the memory. Register writes of such addresses read back as
+       written. FUSE_PROG programs only the spares inside their memory and
+       leaves the others valid and not fused, and a reset senses the new
+       records back.
+   * - ``sense_latency``
+     - Power-on sense of 36 records (27 valid, 9 bad, 7 of them beyond the
+       memory) with a register read raised in the first cycle after reset,
+       FUSE_SENSE on a changed file with appended records, and a full array
+       cut by a reset one cycle longer than the latency. On the full array
+       FUSE_PROG with only spares beyond the memory ends without a pulse or
+       an error, and with a spare inside the memory it ends with an error.
+   * - ``reset_mid_traffic``
+     - Five resets of 1 to 6 cycles in mid-traffic, mid-load and during the
+       clear pass. A register read, an RA2 write, a scheduler read and
+       FUSE_SENSE are raised in the first cycle after reset. The read is
+       granted in the first cycle after the clear pass and returns zero,
+       FUSE_SENSE is ignored, and the file holds only the RA2 word.
+   * - ``load_request_first_cycle``
+     - A load request in the first cycle after reset does not start a load
+       before the fuse sense has merged its records.
+   * - ``reset_mid_program``
+     - A reset cuts a FUSE_PROG pulse. ``efuse_prog`` is low during reset,
+       the half-programmed record is bad at the next sense, and a second
+       FUSE_PROG writes behind it.
+
+The bench prints the figures below, all measured by ``make test``.
+
+.. list-table:: Repair storage bench figures
+   :header-rows: 1
+
+   * - Line
+     - Test
+     - Target
+   * - ``RRF_CSR_WAIT case=<case> ... max=<n>``
+     - ``register_wait_ra2_stream``, ``register_wait_mixed_traffic``
+     - At most 4 cycles.
+   * - ``FUSE_SENSE_TIME latency=<n> ... repair_done=<n>``
+     - ``sense_latency``
+     - At most 5,000 cycles from the later of the clear pass end and the
+       last merge to ``repair_done``.
+   * - ``FUSE_BEYOND records=<n> bad=<n> ...``
+     - ``fuse_addresses_beyond_memory``
+     - BAD equal to the number of bad records (22).
 
 5. Invariants
 =============
@@ -265,6 +529,8 @@ The design review cases covered at the top level are listed below.
 
    * - Case
      - Tests
+   * - R-1
+     - ``design_review``, ``stop_boundary``, ``stop_reversal``, ``stop_loop``, ``stop_pause``
    * - R-2
      - ``abort_and_commands``
    * - R-3
@@ -280,11 +546,13 @@ The design review cases covered at the top level are listed below.
    * - R-11
      - ``ra2_latency_early_and_last``
    * - R-12
-     - ``end_to_end_repair``, ``abort_and_commands``
+     - ``end_to_end_repair``, ``abort_and_commands``, ``abort_repair_third_round``
+   * - R-13
+     - ``tap_resets``, ``tap_reset_mid_march``
 
-R-1 and R-13 need the fail log and the TAP, which are not in this release. R-7
-is covered on the redundancy-analysis bench, and R-9 and R-10 by synthesis
-runs.
+R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
+there alone. R-9 and R-10 are covered by synthesis runs and R-13 also by the
+formal proof of the crossing.
 
 8. Mutants
 ==========
@@ -309,25 +577,36 @@ log and the TAP, limited to their files with ``--only``.
 
 Later draws only add rows, and a new row takes the id after the highest in
 the table. A row leaves the table only when its line is gone or its mutated
-copy does not build. The catching test of a row is the smallest test known to
-kill it, on a unit bench where the unit has one, because a unit bench builds
-in a fraction of the time of the top level.
+copy does not build. M01, M11 and M27 left because their lines are gone,
+and the 36 rows that remain are more than the 30 the table must hold, so
+nothing was drawn in their place. The catching test of a row is the smallest
+test known to kill it, on a unit bench where the unit has one, because a unit
+bench builds in a fraction of the time of the top level.
 
 8.2 Runs
 --------
 
 ``make mutants`` runs ``dv/mutants/run.py`` on the whole table, and
-``make mutants-ci`` on the rows with a kill on record. The row tests first run
-on an unmutated copy of the checkout. A test that fails there kills nothing,
-and its rows are not run. Each mutant is then applied to a copy of the
-unmutated copy, and its row's test runs there under pytest with a wall-clock
-limit (``--timeout``, 1,200 s by default).
+``make mutants-ci`` on the rows with a kill on record (``MUTANTS_CI`` in
+``dv/mutants.mk``). The row tests first run on an unmutated copy of the
+checkout. A test that fails there kills nothing, and its rows are not run.
+Once a test has passed, each of its rows is applied to a copy of the
+unmutated copy and the test runs there under pytest with a wall-clock limit
+(``--timeout``, 1,200 s by default). ``MUTANT_JOBS`` mutants run at a time,
+and their builds and simulators share the ``HMB_JOBS`` job slots.
 
 The RTL moves under the table as the units change. The line of a row is used
 where its number still holds the row's text. Otherwise it is followed from the
 commit that holds the row to the present file by a line diff that ignores
 spacing, or found by its text where that text occurs once. A line found
 neither way is gone.
+
+A survivor is killed by a new test, proved equivalent, or waived with a
+written reason in the results, and at most two rows are waived. A proof is an
+eqy script ``dv/mutants/<id>.eqy`` that reads the unit through a flat-port
+wrapper in ``dv/mutants/`` from ``gold/`` (the unmutated copy) and ``gate/``
+(the mutated copy). The run calls it for a survivor, and ``make
+mutants-proofs`` runs the proofs alone against the checkout.
 
 The verdicts are listed below.
 
@@ -339,8 +618,10 @@ The verdicts are listed below.
    * - killed
      - The test failed on a check, including an assertion checker and the
        cocotb simulation-time limit.
+   * - equivalent
+     - The test passed, and the row's eqy script proved every partition.
    * - survived
-     - The test passed on the mutant.
+     - The test passed on the mutant, and no proof holds.
    * - build error
      - The mutated copy does not build. The row leaves the table.
    * - line gone
@@ -356,15 +637,66 @@ The verdicts are listed below.
 8.3 Builds
 ----------
 
-A mutant model is built at Verilator ``-O1`` with the C++ compiler at ``-O0``
-and without tracing, which keeps the short catching tests fast
-(``HMB_VERILATOR_OPT``, ``HMB_COMPILER_OPT``). A mutated copy starts from
-copies of the unmutated models (``HMB_MODEL_SEED``). Verilator writes every
-C++ file again, and the runner gives each file whose content did not change
-its old time, so that make compiles only the files holding the mutated logic
-and links again. A fault that changes no variable of the model recompiles one
-to ten of the 165 C++ files of the test build. A fault that removes or adds a
-variable changes the model header, and then every file is compiled again.
+A mutant model is built at Verilator ``-O1`` with the C++ compiler at ``-O1``
+and without tracing (``HMB_VERILATOR_OPT``, ``HMB_COMPILER_OPT``). A mutated
+copy starts from copies of the unmutated models (``HMB_MODEL_SEED``).
+Verilator writes every C++ file again, and the runner gives each file whose
+content did not change its old time, so that make compiles only the files
+holding the mutated logic and links again. A fault that changes no variable
+of the model recompiles a few of the 160 C++ files of the test build. A fault
+that removes or adds a variable changes the model header, which every file
+includes through the precompiled header, and then every file is compiled
+again.
+
+Where ``ccache`` is installed, the runner compiles through it
+(``OBJCACHE=ccache``) with one cache in ``build/ccache`` and the copies'
+folder as base directory, so that copies in different folders share objects.
+The unmutated models of a later run on the same RTL, and every mutant run
+again on it, then compile from the cache. Verilator itself still runs for
+every copy.
+
+The cost of a row is set by the top-level builds. Verilator takes about
+110 s on the test build at ``-O1``, and a full compile about 770 CPU seconds.
+Verilator ``-O0`` takes about 45 s but keeps a class per module, and a
+changed module header then compiles all 650 files of that model again, so it
+is not used. The C++ compiler stays at ``-O1`` because a mutant that hangs
+runs its test up to the watchdog, which took 146 s at ``-O0`` where the
+unmutated test takes 12 s.
+
+The times below were measured with ``dv/mutants/run.py -j 2``, the command of
+``make mutants``, at ``HMB_JOBS=2`` on a machine shared with other builds, so
+they are coarse. A row's time covers its copy, build and test.
+
+.. list-table:: Mutant run times
+   :header-rows: 1
+
+   * - Case
+     - Setting
+     - Time
+   * - Top-level row, before
+     - Verilator ``-O1``, C++ ``-O0``, no cache (M10, killed)
+     - 279 s, of which 119 s Verilator and 146 s test up to the watchdog
+   * - Top-level row, no header change
+     - Verilator ``-O1``, C++ ``-O1``, ccache (M21, M37, M38)
+     - 157 to 189 s
+   * - Top-level row, header change
+     - as above, every file compiled (M39)
+     - 727 s
+   * - Top-level row run again, warm cache
+     - as above, every file a cache hit (M39)
+     - 112 s
+   * - Unit-bench row
+     - as above (sequencer and test bus benches)
+     - 49 to 169 s
+   * - RA bench row
+     - as above
+     - 127 to 321 s
+   * - Unmutated test build, cold cache
+     - Verilator and 160 files compiled on two slots
+     - about 9 min
+   * - Unmutated test build, warm cache
+     - Verilator, 160 cache hits and the link
+     - 123 s (112 s of it Verilator)
 
 9. Continuous Integration
 =========================
@@ -383,10 +715,8 @@ start once the Python environment is built.
 shares it with every test that asks for it. Two requests share a model when
 they name the same top, sources, file lists, build options and parameter
 values, where a parameter passed at its default value counts as absent. The
-models are kept in ``build/sim/models/<top>-<hash>``. The test build with
-every option on serves ``test_top.py``, ``test_fuse.py``, ``test_tap.py`` and
-``test_diag.py``, the test build with the options off serves their
-absent-option cases, and the load build serves the power-on tests.
+models are kept in ``build/sim/models/<top>-<hash>``. The test builds
+and the files they serve are listed in section 1.
 
 A model is rebuilt when its build options or the content of a file that
 Verilator read have changed, and only the C++ files that the change reached
@@ -409,3 +739,210 @@ The last measured CI run, before the changes of this section, took 46
 minutes (lint 156 s, test 1,129 s, elab 348 s and four mutants 822 s, one
 after another). The CI has not yet been timed on a clean clone with the
 targets in parallel and the shared models.
+
+10. Coverage
+============
+
+``make coverage`` builds every model of the top-level tests a second time
+with Verilator line coverage (``--coverage-line``) and user cover points
+(``--coverage-user``), runs every test of the test modules listed below on
+them, merges the per-run data with ``verilator_coverage`` and reports line,
+branch and cover point coverage. Unit benches are not counted. Only files
+under ``rtl/`` are counted, and a file counts in every build that compiles
+it, so an option-off generate branch counts only through the option-off
+build.
+
+The coverage builds are listed below.
+
+.. list-table:: Coverage builds
+   :header-rows: 1
+
+   * - Build
+     - Parameters
+     - Test modules
+   * - test
+     - defaults (every option on)
+     - ``test_top``, ``test_fuse``, ``test_tap``, ``test_microcode``,
+       ``test_must_repair``, ``test_commands``
+   * - diagnosis
+     - ``FUSE_EN`` = 0, ``TAP_EN`` = 0
+     - ``test_diag``
+   * - options off
+     - ``FAIL_LOG_EN`` = 0, ``FUSE_EN`` = 0, ``TAP_EN`` = 0
+     - ``fuse_absent``, ``tap_absent``, ``fail_log_absent``
+   * - load
+     - ``rtl/hmb_load.f``, ``WITH_SRAM`` = 0
+     - ``test_power_on``, ``fuse_power_on_load``
+
+``dv/coverage/report.py`` takes the list of test modules and the build of
+each test from the modules themselves, so a test added to a module's list
+joins the coverage run. ``COVERAGE_TESTS`` selects a module, a test
+(``module::test``) or a test name. The models are compiled one after another,
+and the tests of a built model run while the next one compiles. The
+option-off build is compiled with the C++ compiler at ``-O0``.
+
+10.1 Figures
+------------
+
+A line counts when it ran in at least one test. A branch arm is an if,
+else-if or else arm, a case item or a ternary arm of a line, and it counts
+when it was taken in at least one instance of at least one build. Verilator
+writes the arms of every module specialization (each collar type, each
+build) separately, and the report merges them by line and kind of arm. The target is 90% for lines and 90% for branch arms.
+The target fails when either figure is below 90%, when a test fails or
+exports no coverage data, or when a cover point of section 6 is missing or
+never sampled. The per-file table is written to
+``build/coverage/files.txt``.
+
+10.2 Exclusions
+---------------
+
+``dv/coverage/exclusions.txt`` lists the RTL lines left out of both figures,
+each with its reason. A range may carry the text of its first line, and then
+follows that line to its nearest occurrence when the file moves. A text that
+is no longer in the file stops the report. The classes of exclusion are
+listed below.
+
+.. list-table:: Exclusion classes
+   :header-rows: 1
+
+   * - Class
+     - Reason
+   * - Bound checkers (``hmb_*_sva.sv``)
+     - Testbench code, not design.
+   * - Constant functions
+     - Run at elaboration only, to set a localparam.
+   * - Register address decode
+     - Verilator counts a case item that ends in ``return`` as never run.
+   * - State defaults
+     - The default arm of a reset state register that is only loaded with
+       listed states.
+
+10.3 Cover points
+-----------------
+
+Each test exports its cocotb-coverage database as XML, which the coverage
+run keeps in ``build/coverage/points/coverage/`` apart from the files of a
+regression running beside it. The report adds the
+hits of every bin over all runs and prints, for every cover point, its
+samples, the bins hit and the bins defined. The cover points of section 6
+must each be defined and sampled at least once. The points of the fuse
+(``fuse.*``), TAP (``tap.*``) and diagnosis (``diag.*``) tests are reported
+as well.
+
+10.4 Results
+------------
+
+The figures below were measured with the coverage models and report of
+``make coverage`` over all 53 runs of the four builds, with every run
+passing.
+
+.. list-table:: Coverage by unit (make coverage)
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branch arms
+   * - access
+     - 395 of 395 (100.0%)
+     - 329 of 334 (98.5%)
+   * - agen
+     - 133 of 133 (100.0%)
+     - 46 of 46 (100.0%)
+   * - collar
+     - 142 of 142 (100.0%)
+     - 86 of 86 (100.0%)
+   * - common
+     - 26 of 26 (100.0%)
+     - 22 of 22 (100.0%)
+   * - flog
+     - 51 of 51 (100.0%)
+     - 16 of 18 (88.9%)
+   * - fuse
+     - 299 of 301 (99.3%)
+     - 120 of 123 (97.6%)
+   * - ra1
+     - 309 of 309 (100.0%)
+     - 126 of 126 (100.0%)
+   * - ra2
+     - 369 of 372 (99.2%)
+     - 182 of 187 (97.3%)
+   * - rdist
+     - 189 of 189 (100.0%)
+     - 221 of 222 (99.5%)
+   * - rrf
+     - 47 of 51 (92.2%)
+     - 21 of 23 (91.3%)
+   * - sched
+     - 442 of 447 (98.9%)
+     - 321 of 330 (97.3%)
+   * - seq
+     - 306 of 306 (100.0%)
+     - 96 of 97 (99.0%)
+   * - tbus
+     - 87 of 87 (100.0%)
+     - 55 of 55 (100.0%)
+   * - total
+     - 2,795 of 2,809 (99.5%)
+     - 1,641 of 1,669 (98.3%)
+
+Every cover point of section 6 was defined and sampled. Continuous
+assignments are not counted by Verilator's line coverage, so files made of
+assignments and instances only (``hmb_top``, ``hmb_ctrl``) have no lines.
+
+11. Formal Proofs
+=================
+
+``make formal`` runs the SymbiYosys proofs of ``dv/formal/`` at the sizes of
+the test build. Each harness instantiates one unit, constrains its inputs to
+the protocol of its neighbours and holds the properties as one-expression
+assertions, because SymbiYosys takes no implication or sequence. The same
+properties are written as concurrent SVA in the units' bound checkers, which
+run in every Verilator test. The proofs are listed below.
+
+.. list-table:: Formal proofs
+   :header-rows: 1
+
+   * - Run
+     - Unit
+     - Properties
+     - Method
+   * - ``tbus_leaf``
+     - ``hmb_tbus_leaf``
+     - A collar follows at most one lane, and its commands are exactly its
+       owner lane's commands in order, delayed by the distance plus one.
+     - k-induction, depth 10
+   * - ``rrf``
+     - ``hmb_rrf``
+     - The grant is one-hot and only to a requester, only the fuse port is
+       granted during the clear pass, RRF_READY follows the clear pass and a
+       register request is granted after at most four cycles of waiting.
+     - k-induction, depth 8
+   * - ``tap_cdc:prove``
+     - ``hmb_tap_cdc``
+     - Four-phase order of the crossing, each request accepted at most once
+       and answered once with its own address and data, and the answer
+       returned to the TAP unchanged.
+     - PDR (unbounded)
+   * - ``tap_cdc:cover``
+     - ``hmb_tap_cdc``
+     - A completed read and a cancel in flight are reached.
+     - cover, depth 60
+   * - ``flog``
+     - ``hmb_flog``
+     - COUNT stays within the log, COUNT plus DROPPED equals the fails
+       offered since arm or resume, no entry is written twice and the written
+       entries are exactly those below COUNT.
+     - k-induction, depth 4
+
+The SVA counterparts are ``a_follow_onehot`` and ``a_op_from_owner``
+(``hmb_tbus_sva``), ``a_grant_onehot``, ``a_clear_grant_fuse_only`` and
+``a_csr_wait_bound`` (``hmb_rrf_sva``), ``a_count_plus_dropped``
+(``hmb_flog_sva``), and the four-phase assertions of ``hmb_tap_cdc_sva``.
+That a crossing request is accepted only once is proved but not yet asserted
+in simulation.
+
+The target fails unless every run ends in PASS. A failed, unknown or
+timed-out run, or one that did not start, fails it. The status of each run
+is written to ``build/sby/summary.txt``. The five runs passed, and
+``make formal`` took 152 s with the runs one after another.

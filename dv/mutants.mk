@@ -3,16 +3,23 @@
 # =============================================================================
 
 PYTHON       ?= python3
-MUTANT_JOBS  ?= 3
+MUTANT_JOBS  ?= 2
 
-.PHONY: mutants mutants-ci
+.PHONY: mutants mutants-ci mutants-proofs
 
 # every row of the table, each a deliberate test bug against its own test
 mutants:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
 
 # rows with a kill on record in dv/mutants/results.rst
-MUTANTS_CI := M02 M05 M08 M09 M10 M13 M14 M16 M20 M26 M29
+MUTANTS_CI := M02 M05 M06 M07 M08 M09 M10 M13 M14 M15 M16 M20 M21 M22 M23 M24 M25 M26 \
+              M28 M29 M30 M31 M32 M33 M34 M37 M38 M39
 
 mutants-ci:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANTS_CI)
+
+# survivors with an eqy script, proved without running their tests
+MUTANT_PROOFS := M17 M19 M36
+
+mutants-proofs:
+	$(PYTHON) dv/mutants/run.py --prove $(MUTANT_PROOFS)

@@ -4,11 +4,13 @@
 # =============================================================================
 """Run the mutants of dv/mutants/mutants.csv.
 
-The row tests first run on an unmutated copy of the checkout. Each mutant is
-then applied to a copy of its own and its row's test runs there, starting from
-copies of the unmutated models, so that only the C++ files the change reached
-are compiled again. A failing test kills the mutant. A test that fails on the
-unmutated copy kills nothing, and its rows are not run.
+The row tests first run on an unmutated copy of the checkout. Once a test has
+passed there, each mutant of its rows is applied to a copy of its own and the
+test runs there, starting from copies of the unmutated models, so that only
+the C++ files the change reached are compiled again. A failing test kills the
+mutant. A test that fails on the unmutated copy kills nothing, and its rows are
+not run. A survivor with an eqy script is then proved against the unmutated
+copy.
 """
 
 import argparse
@@ -23,6 +25,8 @@ import shutil
 import signal
 import subprocess
 import sys
+import tempfile
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -30,12 +34,23 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 BUILD = pathlib.Path(os.environ.get("HMB_BUILD", ROOT / "build")).resolve()
 WORK = BUILD / "mutants"
 
-# A model per mutant: Verilator still optimizes, the C++ compiler does not
+# A model per mutant. Verilator -O0 converts in a third of the time, but it
+# keeps a class per module, and a changed module header then recompiles every
+# file through the precompiled header. The C++ compiler keeps -O1, because a
+# mutant that hangs runs its test up to the watchdog.
 VERILATOR_OPT = "-O1"
-COMPILER_OPT = "-O0"
+COMPILER_OPT = "-O1"
 
-VERDICTS = ("killed", "survived", "build error", "time-out", "test error", "line gone",
-            "baseline fails")
+# Objects are cached by content across copies and runs, so the baseline
+# models of a second run and every unchanged file are cache hits
+CCACHE_DIR = BUILD / "ccache"
+CCACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
+
+VERDICTS = ("killed", "equivalent", "survived", "build error", "time-out", "test error",
+            "line gone", "baseline fails")
+
+# Equivalence proofs of survivors, one eqy script per row (M17.eqy)
+PROOFS = ROOT / "dv" / "mutants"
 
 
 # =============================================================================
@@ -119,8 +134,13 @@ def fresh_copy(name, source=ROOT):
 
 def environment(copy, seed=None):
     env = dict(os.environ)
+    # A wide terminal keeps the exception name whole in pytest's summary lines
     env.update(HMB_BUILD=str(copy / "build"), HMB_VERILATOR_OPT=VERILATOR_OPT,
-               HMB_COMPILER_OPT=COMPILER_OPT, PYTHONDONTWRITEBYTECODE="1")
+               HMB_COMPILER_OPT=COMPILER_OPT, PYTHONDONTWRITEBYTECODE="1", COLUMNS="400")
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_BASEDIR=str(WORK), CCACHE_NOHASHDIR="1",
+                   CCACHE_SLOPPINESS=CCACHE_SLOPPINESS, CCACHE_MAXSIZE="10G")
+        env.setdefault("CCACHE_DIR", str(CCACHE_DIR))
     env.pop("HMB_MODEL_SEED", None)
     if seed:
         env["HMB_MODEL_SEED"] = str(seed)
@@ -128,14 +148,17 @@ def environment(copy, seed=None):
 
 
 RUNNING = set()
+STOPPING = threading.Event()
 
 
 def stop(number, frame):
-    """Take every test run down with this one, simulators included."""
+    """Take every test run down with this one, simulators included. Worker
+    threads see STOPPING and start nothing more."""
+    STOPPING.set()
     for process in list(RUNNING):
         with contextlib.suppress(ProcessLookupError):
             os.killpg(process.pid, signal.SIGKILL)
-    sys.exit(128 + number)
+    os._exit(128 + number)
 
 
 def pytest(copy, tests, timeout, seed=None):
@@ -143,6 +166,8 @@ def pytest(copy, tests, timeout, seed=None):
     whole process group goes on a time-out."""
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-p", "no:xdist",
                "-q", "-rA", *tests]
+    if STOPPING.is_set():
+        return None, "stopped\n"
     process = subprocess.Popen(command, cwd=copy, env=environment(copy, seed),
                                stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
                                start_new_session=True)
@@ -170,22 +195,58 @@ def build_failed(copy):
 
 
 def baseline(tests, timeout):
-    """Every row test once on the unmutated copy; returns test -> passed."""
+    """Every row test once on the unmutated copy; yields (test, passed) in the
+    order the tests finish."""
     copy = fresh_copy("baseline")
-    verdicts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(tests))) as pool:
-        futures = {test: pool.submit(pytest, copy, [test], timeout) for test in sorted(tests)}
-        for test, future in futures.items():
+        futures = {pool.submit(pytest, copy, [test], timeout): test for test in sorted(tests)}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
             status, output = future.result()
-            verdicts[test] = status == 0 and ("PASSED " + test) in output
+            passed = status == 0 and ("PASSED " + test) in output
             (WORK / ("baseline-%s.log" % slug(test))).write_text(output)
-            print("baseline %-7s %s" % ("passes" if verdicts[test] else "FAILS", test),
-                  flush=True)
-    return verdicts
+            print("baseline %-7s %s" % ("passes" if passed else "FAILS", test), flush=True)
+            yield test, passed
 
 
 def slug(test):
     return "".join(char if char.isalnum() else "_" for char in test.split("/")[-1])
+
+
+def prove(row, gold, gate, timeout):
+    """Run the row's eqy script with gold/ and gate/ naming the unmutated and
+    the mutated copy. None without a script, else whether eqy proved every
+    partition."""
+    script = PROOFS / (row["id"] + ".eqy")
+    if not script.exists():
+        return None
+    folder = WORK / (row["id"] + "-eqy")
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    (folder / "gold").symlink_to(gold)
+    (folder / "gate").symlink_to(gate)
+    env = dict(os.environ)
+    env.setdefault("TMPDIR", tempfile.gettempdir())
+    command = ["eqy", "-f", "-j", os.environ.get("HMB_JOBS", "1"), str(script)]
+    if STOPPING.is_set():
+        return False
+    if not shutil.which("eqy"):
+        (WORK / (row["id"] + "-eqy.log")).write_text("eqy not found\n")
+        print("%-4s proof not run, eqy not found" % row["id"], flush=True)
+        return False
+    process = subprocess.Popen(command, cwd=folder, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
+    RUNNING.add(process)
+    try:
+        output, _ = process.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        output, _ = process.communicate()
+        output += "\ntime-out after %d s\n" % timeout
+    finally:
+        RUNNING.discard(process)
+    (WORK / (row["id"] + "-eqy.log")).write_text(output)
+    return process.returncode == 0 and "DONE (PASS" in output
 
 
 def run_one(row, number, timeout, keep):
@@ -204,6 +265,8 @@ def run_one(row, number, timeout, keep):
             verdict = "build error"
         elif status == 0:
             verdict = "survived"
+            if prove(row, WORK / "baseline", copy, timeout):
+                verdict = "equivalent"
         elif status == 1 and failed_on_checks(output):
             verdict = "killed"
         else:
@@ -226,6 +289,8 @@ def main():
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--work", type=pathlib.Path, default=WORK,
                         help="folder of the copies, one per run at a time")
+    parser.add_argument("--prove", action="store_true",
+                        help="only the equivalence proofs of the rows, no tests")
     args = parser.parse_args()
     WORK = args.work.resolve()
 
@@ -239,11 +304,15 @@ def main():
     WORK.mkdir(parents=True, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
+    if args.prove:
+        return prove_only(rows, args.timeout)
 
     # Builds and simulators of every copy share one set of job slots
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
     import hmb_env
     hmb_env.share_job_server()
+    if not shutil.which("ccache"):
+        print("ccache not found, so every copy compiles its changed files again", flush=True)
 
     results = {}
     located = {}
@@ -258,15 +327,20 @@ def main():
                                                       number), flush=True)
 
     runnable = [row for row in rows if row["id"] in located]
-    passing = baseline({row["test"] for row in runnable}, args.timeout)
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        # Rows are queued in run order, each once its own test has a baseline
         futures = {}
-        for row in runnable:
-            if passing[row["test"]]:
-                futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
-                                                 args.timeout, args.keep)
-            else:
-                results[row["id"]] = ("baseline fails", 0.0)
+        passing = {}
+        waiting = list(runnable)
+        for test, passed in baseline({row["test"] for row in runnable}, args.timeout):
+            passing[test] = passed
+            while waiting and waiting[0]["test"] in passing:
+                row = waiting.pop(0)
+                if passing[row["test"]]:
+                    futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
+                                                     args.timeout, args.keep)
+                else:
+                    results[row["id"]] = ("baseline fails", 0.0)
         for row in runnable:
             if row["id"] in futures:
                 results[row["id"]] = futures[row["id"]].result()
@@ -286,7 +360,30 @@ def main():
               for verdict in VERDICTS}
     print(", ".join("%d %s" % (count, verdict) for verdict, count in counts.items() if count))
     run = [item for item in results.values() if item[0] != "baseline fails"]
-    return 0 if run and all(item[0] == "killed" for item in run) else 1
+    return 0 if run and all(item[0] in ("killed", "equivalent") for item in run) else 1
+
+
+def prove_only(rows, timeout):
+    """The eqy proof of each row against the checkout; 0 when all hold."""
+    proved = []
+    for row in rows:
+        number, _ = locate(row)
+        if number is None:
+            print("%-4s line gone" % row["id"], flush=True)
+            proved.append(False)
+            continue
+        start = time.time()
+        copy = fresh_copy(row["id"])
+        try:
+            apply(copy, row, number)
+            result = prove(row, ROOT, copy, timeout)
+        finally:
+            shutil.rmtree(copy, ignore_errors=True)
+        verdict = {None: "no proof", True: "equivalent", False: "not proven"}[result]
+        print("%-4s %-12s %5.0f s  %s:%d" % (row["id"], verdict, time.time() - start,
+                                            row["file"], number), flush=True)
+        proved.append(bool(result))
+    return 0 if proved and all(proved) else 1
 
 
 if __name__ == "__main__":
