@@ -98,9 +98,11 @@ def read_timing(path):
         "tns": re.compile(r"^tns (-?[0-9.]+)$"),
         "failing": re.compile(r"^failing (\d+)$"),
         "path": re.compile(r"^path (-?[0-9.]+) (\d+) (\S+) (\S+)$"),
+        "unit": re.compile(r"^unit (\S+) (-?[0-9.]+) (\d+) (\S+) (\S+)$"),
+        "no_path": re.compile(r"^unit (\S+) none$"),
         "end": re.compile(r"^end$"),
     }
-    result = {"paths": []}
+    result = {"paths": [], "units": {}}
     with open(path, encoding="utf-8") as handle:
         for raw in handle:
             line = raw.rstrip("\n")
@@ -111,6 +113,11 @@ def read_timing(path):
                 if key == "path":
                     slack, depth, start, end = match.groups()
                     result["paths"].append((float(slack), int(depth), start, end))
+                elif key == "unit":
+                    unit, slack, depth, start, end = match.groups()
+                    result["units"][timing_unit(unit)] = (float(slack), int(depth), start, end)
+                elif key == "no_path":
+                    result["units"][timing_unit(match.group(1))] = None
                 elif key == "end":
                     result["end"] = True
                 else:
@@ -123,6 +130,8 @@ def read_timing(path):
             raise ReportError(f"{path}: no {key} section")
     if not result["paths"]:
         raise ReportError(f"{path}: no timing path")
+    if not result["units"]:
+        raise ReportError(f"{path}: no unit path")
     if result["corner"] != "WC":
         raise ReportError(f"{path}: timed at corner {result['corner']}, not WC")
     return result
@@ -137,27 +146,37 @@ def check_logs(read_log, synth_log):
         removed = re.findall(r"^hmb: (\d+) undriven markers removed$", handle.read(), re.M)
     if len(removed) != 1:
         raise ReportError(f"{read_log}: no marker removal line")
-    with open(synth_log, encoding="utf-8") as handle:
-        conflicts = handle.read().count("Driver-driver conflict")
-    if conflicts:
-        raise ReportError(f"{synth_log}: {conflicts} driver conflicts")
+    # the read step ends with an opt_clean that would resolve a conflict too
+    for log in (read_log, synth_log):
+        with open(log, encoding="utf-8") as handle:
+            conflicts = handle.read().count("Driver-driver conflict")
+        if conflicts:
+            raise ReportError(f"{log}: {conflicts} driver conflicts")
     return int(removed[0])
 
 
 # =============================================================================
 # Units
 # =============================================================================
+def timing_unit(key):
+    """Unit label of a key such as ra1_3 or top."""
+    if key == "top":
+        return "top level"
+    match = re.match(r"^ra1_(\d+)$", key)
+    if match:
+        return f"RA1 slice {match.group(1)}"
+    if key in LABELS:
+        return LABELS[key]
+    raise ReportError(f"unit key {key} is unknown")
+
+
 def unit_of(module):
     """Unit label of a submodule cut by syn/units.tcl."""
     if module == "hmb_top":
         return "top level"
-    match = re.match(r"^hmb_unit_ra1_(\d+)$", module)
-    if match:
-        return f"RA1 slice {match.group(1)}"
-    key = module.removeprefix("hmb_unit_")
-    if key != module and key in LABELS:
-        return LABELS[key]
-    raise ReportError(f"module {module} belongs to no unit")
+    if not module.startswith("hmb_unit_"):
+        raise ReportError(f"module {module} belongs to no unit")
+    return timing_unit(module.removeprefix("hmb_unit_"))
 
 
 def read_units(path):
@@ -258,6 +277,14 @@ def main():
         total = [total[0] + cells, total[1] + flops, total[2] + area]
         print(f"  {name:<24} {cells:>9} {flops:>9} {area:>11.1f}")
     print(f"  {'sum':<24} {total[0]:>9} {total[1]:>9} {total[2]:>11.1f}")
+    print()
+    print(f"  {'unit':<24} {'slack':>8} {'depth':>5}  worst register-to-register path")
+    for name in sorted(timing["units"], key=unit_order):
+        if timing["units"][name] is None:
+            print(f"  {name:<24} {'none':>8}")
+            continue
+        slack, depth, start, end = timing["units"][name]
+        print(f"  {name:<24} {slack:>8.1f} {depth:>5}  {start} -> {end}")
     print()
     return 0
 

@@ -12,8 +12,10 @@ set paths_shown 20
 # Exceptions for this report only
 # -----------------------------------------------------------------------------
 # The reset nets are not buffered before placement, so their fanout delay is
-# meaningless here. Placement buffers and times them.
+# meaningless here. Placement buffers them, and the asynchronous reset pins
+# are timed from then on.
 set_false_path -from [get_ports {rst_n trst_n}]
+set ::sta_recovery_removal_checks_enabled 0
 
 # -----------------------------------------------------------------------------
 # Worst paths
@@ -43,6 +45,53 @@ foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $pa
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
   puts $handle "path $slack [path_depth $path] $start $end"
+}
+
+# -----------------------------------------------------------------------------
+# Worst register-to-register path per unit
+# -----------------------------------------------------------------------------
+# Flops keep their instance path through synthesis and are sorted into units
+# by name, and the RA1 pattern captures the slice number. Interface registers
+# are named after the scope that holds the interface and fall under the top.
+set unit_patterns {
+  collars {^g_collar\[\d+\]\.u_collar\.}
+  tbus    {^u_tbus\.}
+  sched   {^u_ctrl\.u_sched\.}
+  seq     {^u_ctrl\.u_seq\.}
+  ra1     {^u_ctrl\.g_ra1\[(\d+)\]\.u_ra1\.}
+  ra2     {^u_ctrl\.u_ra2\.}
+  rrf     {^u_ctrl\.u_rrf\.}
+  rdist   {^u_ctrl\.u_rdist\.}
+  access  {^u_ctrl\.(?:u_apb|u_csr|g_tap\.u_tap)\.}
+  fuse    {^u_ctrl\.g_fuse\.u_fuse\.}
+  flog    {^u_ctrl\.g_flog\.u_flog\.}
+}
+set unit_flops [dict create]
+foreach flop [all_registers -cells] {
+  set name [get_full_name $flop]
+  set unit top
+  foreach {key pattern} $unit_patterns {
+    if { [regexp $pattern $name -> slice] } {
+      set unit [expr { $slice == "" ? $key : "${key}_$slice" }]
+      break
+    }
+  }
+  dict lappend unit_flops $unit $flop
+}
+
+set flop_data_pins [all_registers -data_pins]
+foreach unit [lsort [dict keys $unit_flops]] {
+  set paths [find_timing_paths -path_delay max -corner WC -group_path_count 1 \
+               -from [dict get $unit_flops $unit] -to $flop_data_pins]
+  if { [llength $paths] == 0 } {
+    puts $handle "unit $unit none"
+    continue
+  }
+  set path [lindex $paths 0]
+  set slack [format %.1f [get_property $path slack]]
+  set start [get_full_name [get_property $path startpoint]]
+  set end [get_full_name [get_property $path endpoint]]
+  puts $handle "unit $unit $slack [path_depth $path] $start $end"
 }
 puts $handle "end"
 close $handle
