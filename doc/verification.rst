@@ -701,12 +701,13 @@ they are coarse. A row's time covers its copy, build and test.
 9. Continuous Integration
 =========================
 
-``.ci/run`` checks the tools and runs the lint, elab, test and mutants-ci
-targets from a clean clone. The four targets run at once and take their slots
-from one make job server of ``HMB_JOBS`` slots (the number of CPUs by
-default), so that lint and elaboration runs, Verilator builds and simulators
-together never exceed it. Lint and elab start first, and test and mutants-ci
-start once the Python environment is built.
+``.ci/run`` checks the tools and runs the lint, elab, formal, test, coverage
+and mutants-ci targets from a clean clone. The six targets run at once and
+take their slots from one make job server of ``HMB_JOBS`` slots (the number
+of CPUs by default), so that lint and elaboration runs, proofs, Verilator
+builds and simulators together never exceed it. Lint, elab and formal start
+first, and test, coverage and mutants-ci start once the Python environment is
+built. ``make mutants-proofs`` and ``make synth`` are not part of the CI.
 
 9.1 Models
 ----------
