@@ -736,10 +736,11 @@ after another.
 9.3 Run Time
 ------------
 
-The last measured CI run, before the changes of this section, took 46
-minutes (lint 156 s, test 1,129 s, elab 348 s and four mutants 822 s, one
-after another). The CI has not yet been timed on a clean clone with the
-targets in parallel and the shared models.
+The ``.ci/run`` of this release on a clean clone with an empty HOME, on an
+8-core machine that was also running one synthesis job, took 3,411 s. The
+targets ran in parallel and took lint 313 s, elab 382 s, formal 83 s, test
+2,722 s, coverage 3,363 s and mutants-ci 2,756 s (28 rows, four at a time).
+This is over the half-hour aim.
 
 10. Coverage
 ============
@@ -794,6 +795,12 @@ The target fails when either figure is below 90%, when a test fails or
 exports no coverage data, or when a cover point of section 6 is missing or
 never sampled. The per-file table is written to
 ``build/coverage/files.txt``.
+
+In the ``.ci/run`` of this release on a clean clone, ``make coverage`` ran
+54 tests on four builds and measured 99.5% of lines (2,783 of 2,797) and
+98.3% of branch arms (1,587 of 1,615), with 255 lines excluded. Every cover
+point of section 6 was sampled, and the points with bins left unhit are
+listed in the README's known issues.
 
 10.2 Exclusions
 ---------------

@@ -48,7 +48,8 @@ The items below are implemented in RTL and exercised by the top-level tests.
   repair-done, and REPAIR commands with reload and up to three analysis rounds.
 - Fuse controller with an append-only image of checked 32-bit records, sense
   and merge beside the clear pass at power-on, FUSE_SENSE, and FUSE_PROG with
-  program, verify and fused flags.
+  program, verify and fused flags. A record that names a row or IO beyond its
+  memory is counted as bad and never applied.
 - Diagnosis (DIAG) one memory at a time with a 128-entry fail log, stop on the
   nth fail with nothing in flight discarded, RESUME from the first operation
   not issued, and a dump over either access port.
@@ -94,37 +95,95 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make nrr` | the 20,000-map normalized repair rate run |
 | `make mutants` | the whole mutant table (deliberate test bugs), each mutant against its test |
 | `make mutants-ci` | the mutants with a kill on record |
+| `make mutants-proofs` | the eqy equivalence proofs of the surviving mutants |
 | `make formal` | SymbiYosys proofs at small sizes (`dv/formal/`) |
-| `make coverage` | line and branch coverage of the test build under the top-level tests |
+| `make coverage` | line, branch and cover point coverage under every top-level test and build |
 | `make synth` | OpenROAD flow synthesis of the pnr and full builds with pre-placement timing at the slow corner |
-| `bash .ci/run` | the CI flow: lint, test, elab and `mutants-ci` from a clean clone |
+| `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants-ci` from a clean clone |
 
 ## Measured Results
 
 The figures below were measured by the make target named in each row, on
-the test build unless stated otherwise.
+the test build unless stated otherwise, with the RTL of this release.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles worst (distance 6), 8 to 15 over the 16 collars, with microcode, ENABLE or BUDGET written just before CMD | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
-| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 830 cycles worst, sixteen 16-word memories on eight slots (RA bench); 282 cycles worst, 15 memories at the top level | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`) |
+| March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles worst (collar 11, distance 6, read latency 3, ENABLE written last), 8 to 15 over the 16 collars, with microcode, ENABLE or BUDGET written just before CMD | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
+| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 284 cycles worst, 15 memories at the top level | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
-| Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles with a fuse record for every collar, on a working tree that held the final fuse controller RTL | `make test` (`test_power_on_load`, `test_fuse`) |
+| Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse[fuse_power_on_load]`) |
+| Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,318 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
+
+## Verification Results
+
+The checks below ran in one `.ci/run` on a clean clone with an empty HOME
+on an 8-core machine.
+
+| Check | Result | Make target |
+|---|---|---|
+| Lint: Verilator `-Wall` and slang on the four builds and the checkers, Verible format check | clean | `make lint` |
+| Elaboration of the four builds | no latch, combinational loop, undriven or multiply driven net | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass | `make formal` |
+| Unit benches, top-level tests and model tests | 216 of 216 pass | `make test` |
+| Line and branch coverage over 54 top-level tests on four builds | 99.5% of lines, 98.3% of branch arms, every cover point sampled | `make coverage` |
+| Mutants with a kill on record | 28 of 28 killed | `make mutants-ci` |
+| CI wall time, all six targets in parallel | 3,411 s | `bash .ci/run` |
+
+The whole mutant table (deliberate test bugs, `dv/mutants/results.rst`) has
+36 rows: 28 killed, 3 proved equivalent by eqy (`make mutants-proofs`, run
+outside CI), 2 waived with a reason, 1 surviving and 2 not yet run.
+
+## Synthesis
+
+`make synth` synthesizes a build with the OpenROAD flow for ASAP7, with the
+fuse controller, the fail log and the TAP enabled, and times the netlist
+before placement at the slow corner against the 2.083 ns `clk` period. Only
+data pins are timed at this stage, because the reset nets are buffered at
+placement. The pnr build gave the figures below.
+
+| Figure | pnr build (16 collars, 2 slots) |
+|---|---|
+| Cells | 202,608 |
+| Flops | 27,496 |
+| Area | 27,957 um2 |
+| Worst setup slack | +471 ps, no failing endpoint |
+| Worst paths | collar functional bypass, port to port (`func_wmask` to `mem_wmask`, 9 cells) |
+
+The cells, flops and worst register-to-register slack of each unit in the
+pnr build are given below. The unit counts come from a second synthesis of
+the same RTL cut into one module per unit, so their sum differs slightly
+from the design figures.
+
+| Unit | Cells | Flops | Worst register path slack |
+|---|---|---|---|
+| collars | 18,723 | 2,679 | +1,213 ps |
+| test bus | 5,194 | 3,091 | +1,484 ps |
+| scheduler | 4,227 | 789 | +950 ps |
+| sequencer, generators | 54,676 | 5,753 | +902 ps |
+| RA1 slice 0 | 29,261 | 2,888 | +818 ps |
+| RA1 slice 1 | 29,246 | 2,888 | +801 ps |
+| RA2 | 30,402 | 3,249 | +823 ps |
+| repair register file | 12,570 | 2,471 | +1,254 ps |
+| distribution | 11,258 | 2,194 | +1,195 ps |
+| access | 3,783 | 559 | +841 ps |
+| fuse | 5,658 | 1,146 | +1,120 ps |
+| fail log | 485 | 50 | +1,554 ps |
+
+The full build (256 collars, 8 slots) has no figures, see the known issues.
 
 ## Known Issues
 
 Each line gives an open item and its reason.
 
-- The `busy` port follows the scheduler only, so it rises up to four cycles after STATUS.BUSY when a CMD waits for the microcode tables.
-- The top-level tests of the fuse controller, the TAP and diagnosis passed in runs on working trees during development (`test_fuse` 12 of 12, `test_tap` 8 of 8, `test_diag[design_review]` and `[stop_reversal]`), but the whole regression has not been run on the final RTL before this release. `test_top` passed 13 of 13 on the final RTL.
-
-- `make coverage` measured 86.8% of lines and 85.1% of branch arms on a six-test subset of the top-level tests, below the 90% target. The fuse, TAP and diagnosis tests run in other test modules that the coverage run does not start yet, and the full-list coverage run has not been made.
-- Coverage and formal are not yet called by `.ci/run`. Both targets run on their own (`make formal` passed its four proofs).
-- `make synth` has timed only the pnr build of an earlier state of the RTL with the three option units off (no failing endpoint, worst slack +452 ps at the ports). The full build and the final RTL have no timing figure yet, and the first full-build attempt was stopped by the machine's memory limit.
+- The full build did not complete `make synth`. Its second attempt read and flattened the design (18 undriven markers removed, no driver-driver conflict) and was still in the flow's ABC mapping after nearly three hours there (more than four hours after its start) at about 9 GB, so the full build has no cell count, unit table, test bus flop count or timing. That run used the RTL before the last collar, scheduler and fuse changes. The pnr build of the release RTL meets 2.083 ns with +471 ps. Cutting the design into unit modules before mapping, so that ABC maps one unit at a time and the unit table comes from the same run, is the planned change.
 - There is no `make pnr` yet.
-- The flow's slang front end drives undriven interface-array elements to a constant before flattening, which silently removed the RA1 slices in the first synthesis run. `syn/canonicalize.tcl` deletes those drivers, and the synthesis log must report no driver-driver conflict.
-- A CI run takes well over the ten-minute aim. A top-level Verilator build costs about 770 CPU seconds, and the clean-clone time of the parallel flow has not been measured.
-- Only 13 of the 39 mutant rows have a verdict, 11 killed and 2 surviving (`dv/mutants/results.rst`). The run was stopped with rows still queued, and four rows (M03, M07, M12, M15) were not run because `smoke` and `abort_and_commands` still expected the option units absent at that time. The rows of the fuse controller, the fail log and the TAP (M31 to M39) have no verdict. M17 and M19 survive and are argued equivalent there but not proven. M01, M11 and M27 name lines that the present RTL no longer has. M21 needs a test that aborts a REPAIR command in its third round.
-- The repair register file's bounded register wait is proved formally and asserted, but no simulation test puts a register access against RA2 and distribution traffic, because RRF_CMD is refused while busy at the top level. A unit bench of the file with the fuse controller is not yet in the project.
+- The flow's slang front end drives undriven interface-array elements to a constant before flattening, which silently removed the RA1 slices in the first synthesis run. `syn/canonicalize.tcl` deletes those drivers, and the synthesis summary fails on any driver-driver conflict.
+- A CI run took 3,411 s on a clean clone (test 2,722 s, coverage 3,363 s, mutants-ci 2,756 s, in parallel on 8 cores), over the half-hour aim. Each top-level Verilator model costs several minutes to build, and coverage builds its own four models.
+- Mutant M35 (the fail log's run flag set in reset) survives. It is equivalent only under a property of the test bus lane that the eqy wrapper does not yet assume, and both waivers are taken by M04 and M18 in RA2, whose eqy runs did not finish partitioning. M03 and M12 (register file write mask and ENABLE decode) have not been run.
+- Several cover points have bins that no test hits: `diag.stop.read_lat_x_distance` (4 of 21), `diag.stop.kind_x_n` (13 of 30), `diag.stop.distance` (3 of 7), `diag.scenario.kind_x_n` (16 of 30), `diag.scenario.n` (3 of 5), `diag.stop.kind` (4 of 6), `diag.stop.n` (4 of 5), `fuse.status.bad` (2 of 4), `top.fault.space` (2 of 3), `top.memory.status_x_command` (8 of 14) and `top.command.opcode_x_busy` (31 of 32).
+- Branch arms are counted once per source line and arm, taken when any instance in any build took it, as lines are. Counted per elaborated module version, as Verilator writes them, the 256-collar load build's copies of the collar and scheduler bring the branch figure to 77.1% (measured on the working tree before this release).
+- The TAP crossing's "each request is accepted once" is proved by `make formal` but has no concurrent assertion in simulation.
+- An RRF_CMD register write is stored as written (interface specification 11.1). A spare written there with a row or IO beyond its memory is applied through the low address bits of the chain image, so software must keep such addresses in range. FUSE_PROG never programs such a spare.
+- The test build covers every distance and every read latency, and distance 6 with all three latencies, but not all 21 pairs.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
