@@ -923,6 +923,35 @@ def sim_log(name, testcase):
     return path.read_text() if path.exists() else ""
 
 
+# -----------------------------------------------------------------------------
+# Top-level test modules
+# -----------------------------------------------------------------------------
+TOP_SOURCES = ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
+               "dv/tb/hmb_tb_top.sv"]
+
+# HMB_SVA=0 leaves the assertion checkers out, for diagnosis only
+TOP_SVA = os.environ.get("HMB_SVA", "1") != "0"
+TOP_NAME = "top_test" if TOP_SVA else "top_test_nosva"
+TOP_FILE_LISTS = ["rtl/hmb_test.f"] + (["rtl/hmb_sva.f"] if TOP_SVA else [])
+
+
+def top_results(request, module):
+    """Build the test build once and run the selected cases of one test
+    module in parallel simulators."""
+    selected = [item.callspec.params["testcase"] for item in request.session.items
+                if item.module.__name__ == module and hasattr(item, "callspec")]
+    sim_build(TOP_NAME, "hmb_tb_top", TOP_SOURCES, TOP_FILE_LISTS)
+    seed = int(os.environ.get("HMB_SEED", "1"))
+    return sim_run_many(TOP_NAME, "hmb_tb_top", module, selected, seed)
+
+
+def check_top_case(results, testcase):
+    total, failed = results[testcase]
+    log = sim_log(TOP_NAME, testcase)
+    assert total == 1, "%s did not run\n%s" % (testcase, failure_text(log))
+    assert failed == 0, "%s failed\n%s" % (testcase, failure_text(log))
+
+
 def simulate(name, toplevel, module, sources, file_lists=(), parameters=None,
              testcase=None, seed=1):
     """Build and run; fails when a test fails or nothing ran."""

@@ -2,7 +2,6 @@
 # test_top.py : top-level tests of hmb_top on the test build
 # =============================================================================
 
-import os
 
 import cocotb
 import pytest
@@ -1169,32 +1168,18 @@ TESTS = [
     "abort_repair_third_round",
 ]
 
-SOURCES = ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
-           "dv/tb/hmb_tb_top.sv"]
-
-
-# HMB_SVA=0 leaves the assertion checkers out, for diagnosis only
-SVA = os.environ.get("HMB_SVA", "1") != "0"
-NAME = "top_test" if SVA else "top_test_nosva"
-FILE_LISTS = ["rtl/hmb_test.f"] + (["rtl/hmb_sva.f"] if SVA else [])
+SOURCES = hmb_env.TOP_SOURCES
+FILE_LISTS = hmb_env.TOP_FILE_LISTS
 
 
 @pytest.fixture(scope="module")
 def results(request):
-    """Build once and run the selected tests in parallel simulators."""
-    selected = [item.callspec.params["testcase"] for item in request.session.items
-                if item.module.__name__ == __name__ and hasattr(item, "callspec")]
-    hmb_env.sim_build(NAME, "hmb_tb_top", SOURCES, FILE_LISTS)
-    seed = int(os.environ.get("HMB_SEED", "1"))
-    return hmb_env.sim_run_many(NAME, "hmb_tb_top", "test_top", selected, seed)
+    return hmb_env.top_results(request, __name__)
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_top(results, testcase):
-    total, failed = results[testcase]
-    log = hmb_env.sim_log(NAME, testcase)
-    assert total == 1, "%s did not run\n%s" % (testcase, hmb_env.failure_text(log))
-    assert failed == 0, "%s failed\n%s" % (testcase, hmb_env.failure_text(log))
+    hmb_env.check_top_case(results, testcase)
 
 
 def test_one_full_depth_collar():
