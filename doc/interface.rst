@@ -366,7 +366,7 @@ The register map is given in the table below.
      - RRF_CMD
      - WO, idle only
      - 0
-     - 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word.
+     - 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word, refused with ERROR.CMD for an address beyond the memory (11.1).
    * - 0x190 + 4i
      - RRF_DATA[i], i = 0..3
      - RW
@@ -921,11 +921,14 @@ registers, RRF_DATA[i] holds spare ``2i`` in [15:0] and spare ``2i + 1`` in
 the fresh flags. After every ``clk`` reset a clear pass zeroes every word,
 one word per cycle in ascending collar ID.
 
-An RRF_CMD write stores the word as written. Its addresses are not
-checked against the memory, and a row or IO beyond it reaches the collar as
-the low ``row_bits`` or ``io_bits`` bits of the chain image (11.2). Software
-that writes the file must keep every valid address below the descriptor's
-``rows`` or ``width``. FUSE_PROG never programs such a spare (12.4).
+An RRF_CMD write (2) is refused when a spare field that it marks valid holds
+an address that is not below the descriptor's ``rows`` (row spares 0 to 3) or
+``width`` (column spares 4 to 7) of the collar in RRF_ADDR. A refused write
+leaves the word and its fresh flags unchanged and sets ERROR.CMD. The
+register access itself completes normally, with no PSLVERR on APB and no
+ERROR bit in the TAP's captured data. Fields that are not marked valid are
+not checked. An accepted write stores the word as written, so no valid spare
+of the file ever names a row or IO beyond its memory.
 
 The file is one RAM with an arbiter that serves its requesters in this order:
 clear pass, fuse merge, RA2 result, distribution, scheduler, register access.
@@ -1006,13 +1009,16 @@ The image is append-only. Each record names one spare, as shown below.
      - spare index
    * - 19:6
      - address (row address, or IO index)
-   * - 5:0
-     - check: bit ``i`` is the XOR of record bits ``6 + i``, ``12 + i``, ``18 + i``, ``24 + i`` and ``30 + i`` (those below 32)
+   * - 5
+     - zero
+   * - 4:0
+     - check: the number of 0 bits among record bits 31:6
 
 A record with all 32 bits zero is blank and ends the image. A record that is
 not blank is valid when all of the following hold:
 
-- its marker is set and its check matches,
+- its marker is set, bit 5 is clear and bits 4:0 equal the number of 0 bits
+  among bits 31:6,
 - its collar is below ``NC``,
 - its spare index is below the descriptor's ``spare_rows`` (row kind) or
   ``spare_cols`` (column kind),
@@ -1021,8 +1027,11 @@ not blank is valid when all of the following hold:
 
 Any other record that is not blank is bad. A bad record is ignored, counted
 in FUSE_STATUS.BAD and sets ERROR.FUSE, and the records after it are still
-read. This covers a record left half-programmed by a reset or power loss,
-because the marker is programmed first. A record naming a row or IO beyond
+read. A fuse bit only changes from 0 to 1, so a record cut short by a reset or
+a power loss, or one with a weakly blown bit, reads back with some of its 1s
+missing. Each missing 1 among bits 31:6 raises the zero count, and each
+missing 1 among bits 4:0 lowers the stored count, so every such record is
+bad. A record naming a row or IO beyond
 its memory is bad, so it never repairs another row or IO through the low
 bits of the chain image (11.2).
 
@@ -1266,7 +1275,9 @@ Test-Logic-Reset and ``trst_n`` clear the result to zero.
 An access crosses to ``clk`` by a four-phase request and acknowledge through
 two-flop synchronizers. The address and data are held stable while the
 request is up, and the read data while the acknowledge is up. No other
-multi-bit signal crosses between the domains. With ``tck`` at 50 MHz and
+multi-bit signal crosses between the domains. Every signal that enters a
+synchronizer is driven directly by a flop of its own domain, with no logic
+between that flop and the synchronizer's first stage. With ``tck`` at 50 MHz and
 ``clk`` at 480 MHz, an access that the register file answers without wait
 states is complete for a Capture-DR on the sixth rising edge of ``tck`` after
 the one that leaves Update-DR, or later. A scan that stays in Run-Test/Idle
