@@ -75,10 +75,13 @@ PNR = dict(
 
 
 def load_collars():
-    """256 collars, each with a 72-bit repair image."""
+    """256 collars with 72-bit repair images, collars 0 to 20 one per distance
+    and read latency pair."""
     out = []
     for cid in range(256):
-        out.append((2048, 0, 32, 1 + cid % 3, 0, 4, 4, 0, 0, 0, 4, cid % 4))
+        lat = 1 + cid % 3
+        dist = (cid // 3) % 7
+        out.append((2048, 0, 32, lat, dist, 4, 4, 0, 0, 0, 4, cid % 4))
     return out
 
 
