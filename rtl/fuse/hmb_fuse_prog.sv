@@ -179,6 +179,8 @@ module hmb_fuse_prog
   // ===========================================================================
   // Record build
   // ===========================================================================
+  // The record is registered without its check, and the zero count is added
+  // in the set-up cycle so that the pick and the count sit in separate stages.
   logic      [  SEL_W-1:0] pick;
   logic                    pick_col;
   logic      [SPARE_W-1:0] pick_index;
@@ -186,6 +188,7 @@ module hmb_fuse_prog
   fuse_rec_t               pick_rec;
   fuse_rec_t               record;
   logic      [  SEL_W-1:0] sel;
+  logic      [        4:0] record_check;
 
   always_comb begin
     pick = '0;
@@ -196,9 +199,11 @@ module hmb_fuse_prog
     end
   end
 
-  assign pick_col   = pick[SEL_W-1];
+  assign record_check = fuse_check(record[31:6]);
+
+  assign pick_col = pick[SEL_W-1];
   assign pick_index = pick[SPARE_W-1:0];
-  assign pick_addr  = pick_col ? word.col[pick_index].addr : word.row[pick_index].addr;
+  assign pick_addr = pick_col ? word.col[pick_index].addr : word.row[pick_index].addr;
 
   always_comb begin
     pick_rec            = '0;
@@ -207,7 +212,6 @@ module hmb_fuse_prog
     pick_rec.kind       = pick_col;
     pick_rec.index      = pick_index;
     pick_rec.addr       = pick_addr;
-    pick_rec.check      = fuse_check(pick_rec);
   end
 
   // ===========================================================================
@@ -349,9 +353,10 @@ module hmb_fuse_prog
       sel    <= pick;
     end
     if (state == SETUP) begin
-      addr      <= next_rec[FUSE_AW-1:0];
-      prog_bit  <= BIT_W'(MARKER);
-      bits_left <= record[MARKER-1:0];
+      record.check <= record_check;
+      addr         <= next_rec[FUSE_AW-1:0];
+      prog_bit     <= BIT_W'(MARKER);
+      bits_left    <= {record[MARKER-1:$bits(record.check)], record_check};
     end else if ((state == GAP) && (bits_left != '0)) begin
       prog_bit           <= low_bit;
       bits_left[low_bit] <= 1'b0;

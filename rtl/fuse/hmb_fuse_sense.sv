@@ -94,11 +94,12 @@ module hmb_fuse_sense
   // ===========================================================================
   // Record check
   // ===========================================================================
-  // The descriptor limits of the returned record are looked up beside its
-  // register, so the check cycle holds only the compares.
+  // The descriptor limits and the zero count of the returned record are
+  // formed beside its register, so the check cycle holds only the compares.
   logic                        check_valid;
   fuse_rec_t                   record;
   fuse_rec_t                   sensed;
+  logic      [            4:0] zero_count;
   logic      [SPARE_CNT_W-1:0] sensed_rows;
   logic      [SPARE_CNT_W-1:0] sensed_cols;
   logic      [     ROWS_W-1:0] sensed_depth;
@@ -129,13 +130,16 @@ module hmb_fuse_sense
   always_ff @(posedge clk) begin
     if (returned) begin
       record      <= sensed;
+      zero_count  <= fuse_check(rdata[31:6]);
       spare_count <= sensed.kind ? sensed_cols : sensed_rows;
       addr_limit  <= sensed.kind ? ROWS_W'(sensed_width) : sensed_depth;
     end
   end
 
+  // A 1 left blank by a cut or weak pulse either raises the zero count or
+  // lowers the stored count, so a record with any 1 missing fails the compare.
   assign marker_ok   = record.programmed;
-  assign check_ok    = (fuse_check(record) == record.check);
+  assign check_ok    = !record.zero && (record.check == zero_count);
   assign collar_ok   = (int'(record.collar) < NUM_COLLARS);
   assign spare_ok    = (SPARE_CNT_W'(record.index) < spare_count);
   assign addr_ok     = (ROWS_W'(record.addr) < addr_limit);

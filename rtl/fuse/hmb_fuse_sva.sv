@@ -39,27 +39,76 @@ module hmb_fuse_sva
     input logic                     rrf_rvalid,
 
     // merge pipeline
-    input logic                queue_push,
-    input logic                queue_pop,
-    input logic [ COUNT_W-1:0] queue_count,
-    input logic [  OPEN_W-1:0] open,
-    input logic                merge_returned,
-    input logic [COLLAR_W-1:0] merge_collar,
-    input logic                merge_kind,
-    input logic [   ROW_W-1:0] merge_addr,
-    input logic [COLLAR_W-1:0] prog_collar,
-    input logic                prog_kind,
-    input logic [   ROW_W-1:0] prog_addr,
-    input logic                held_valid,
-    input logic                write_held,
-    input logic                write_now,
-    input logic                prog_returned
+    input logic                     queue_push,
+    input logic                     queue_pop,
+    input logic      [ COUNT_W-1:0] queue_count,
+    input logic      [  OPEN_W-1:0] open,
+    input logic                     merge_returned,
+    input logic      [COLLAR_W-1:0] merge_collar,
+    input logic                     merge_kind,
+    input logic      [   ROW_W-1:0] merge_addr,
+    input logic      [COLLAR_W-1:0] prog_collar,
+    input logic                     prog_kind,
+    input logic      [   ROW_W-1:0] prog_addr,
+    input fuse_rec_t                prog_record,
+    input logic                     check_valid,
+    input fuse_rec_t                check_record,
+    input logic                     check_push,
+    input logic                     check_bad,
+    input logic                     held_valid,
+    input logic                     write_held,
+    input logic                     write_now,
+    input logic                     prog_returned
 );
 
   default clocking cb @(posedge clk);
   endclocking
 
   default disable iff (!rst_n);
+
+  // ===========================================================================
+  // Record format
+  // ===========================================================================
+  // Counted with $countones, apart from the package function that the
+  // design uses.
+  function automatic logic coded(input fuse_rec_t rec);
+    coded = rec.programmed && !rec.zero &&
+        (int'(rec.check) ==
+         $countones(~{rec.programmed, rec.collar, rec.kind, rec.index, rec.addr}));
+  endfunction
+
+  function automatic logic in_limits(input logic [COLLAR_W-1:0] collar, input logic kind,
+                                     input logic [SPARE_W-1:0] index, input logic [ROW_W-1:0] addr);
+    if (int'(collar) >= hmb_build_pkg::NUM_COLLARS) begin
+      in_limits = 1'b0;
+    end else if (kind) begin
+      in_limits = (int'(index) < int'(hmb_build_pkg::desc_of(collar).spare_cols)) &&
+          (int'(addr) < int'(hmb_build_pkg::desc_of(collar).width));
+    end else begin
+      in_limits = (int'(index) < int'(hmb_build_pkg::desc_of(collar).spare_rows)) &&
+          (int'(addr) < int'(hmb_build_pkg::desc_of(collar).rows));
+    end
+  endfunction
+
+  // every checked record is either merged or counted bad
+  logic check_coded;
+  logic check_in_limits;
+
+  assign check_coded = coded(check_record);
+  assign check_in_limits = in_limits(
+      check_record.collar, check_record.kind, check_record.index, check_record.addr
+  );
+
+  a_sense_class :
+  assert property (check_valid |-> check_push == (check_coded && check_in_limits)
+      && check_bad == !check_push);
+
+  a_merge_coded :
+  assert property (check_push |-> coded(check_record));
+
+  // every pulse blows a 1 of a well-formed record
+  a_prog_coded :
+  assert property (efuse_prog |-> coded(prog_record) && prog_record[efuse_bit]);
 
   // ===========================================================================
   // Macro protocol
@@ -139,7 +188,7 @@ module hmb_fuse_sva
   end
 
   assign flag_write  = programming && rrf_req && rrf_we && rrf_gnt;
-  assign record_ok   = sensed_rec.programmed && (fuse_check(sensed_rec) == sensed_rec.check);
+  assign record_ok   = coded(sensed_rec);
   assign spare_ok    = flag_valid && flag_fused && (flag_addr == sensed_rec.addr);
   assign names_spare = record_ok && spare_ok && (sensed_rec.collar == rrf_addr);
 
@@ -258,6 +307,11 @@ bind hmb_fuse hmb_fuse_sva #(
     .prog_collar   (u_prog.record.collar),
     .prog_kind     (u_prog.record.kind),
     .prog_addr     (u_prog.record.addr),
+    .prog_record   (u_prog.record),
+    .check_valid   (u_sense.check_valid),
+    .check_record  (u_sense.record),
+    .check_push    (u_sense.push),
+    .check_bad     (u_sense.bad),
     .held_valid    (u_merge.held_valid),
     .write_held    (u_merge.write_held),
     .write_now     (u_merge.write_now),

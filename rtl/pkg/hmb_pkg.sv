@@ -189,7 +189,8 @@ package hmb_pkg;
     logic                kind;
     logic [SPARE_W-1:0]  index;
     logic [ROW_W-1:0]    addr;
-    logic [5:0]          check;
+    logic                zero;
+    logic [4:0]          check;
   } fuse_rec_t;
 
   // ===========================================================================
@@ -323,13 +324,17 @@ package hmb_pkg;
   // ===========================================================================
   // Helpers
   // ===========================================================================
-  // bit i covers record bits 6 + i, 12 + i, 18 + i, 24 + i and 30 + i
-  function automatic logic [5:0] fuse_check(input logic [31:0] rec);
-    for (int i = 0; i < 6; i++) begin
-      fuse_check[i] = rec[6+i] ^ rec[12+i] ^ rec[18+i] ^ rec[24+i];
+  // Zeros among record bits 31:6, counted in groups of seven and summed as a
+  // tree to keep the adder depth low.
+  function automatic logic [4:0] fuse_check(input logic [25:0] body);
+    logic [3:0][2:0] group;
+    group = '0;
+    for (int g = 0; g < 4; g++) begin
+      for (int b = 7 * g; b < 7 * g + 7 && b < 26; b++) begin
+        group[g] = group[g] + 3'(!body[b]);
+      end
     end
-    fuse_check[0] = fuse_check[0] ^ rec[30];
-    fuse_check[1] = fuse_check[1] ^ rec[31];
+    fuse_check = (5'(group[0]) + 5'(group[1])) + (5'(group[2]) + 5'(group[3]));
   endfunction
 
   function automatic logic [31:0] crc32_bit(input logic [31:0] crc, input logic bit_in);
