@@ -2,11 +2,14 @@
 # test_model.py : unit tests of the reference model
 # =============================================================================
 
+import itertools
 import random
 
 import pytest
 
 from hmb_model import Descriptor, descriptor, expand, load_program, op_count, parse
+from hmb_model import fuse
+from hmb_model.fuse import Record
 from hmb_model.march import address_order, expected_word
 from hmb_model.memory import FaultyMemory, Repair, failing_cells
 from hmb_model.microcode import (ALGORITHMS, CASES, OPS_PER_WORD, Element, build_image,
@@ -326,3 +329,78 @@ def test_fault_maps_are_reproducible():
         for fault in fault_map.faults:
             if fault[0] != "cell":
                 assert 2 <= len(fault[2]) <= 8
+
+
+# =============================================================================
+# Fuse records
+# =============================================================================
+# Every collar takes every field value, so a record is valid or bad by its
+# bits alone.
+WIDE = [Descriptor(rows=16384, mux_log2=0, width=144)] * 256
+
+
+def reference_record(collar, kind, index, addr):
+    """Record built from its bit string, apart from the model's encoder."""
+    upper = "1" + format(collar, "08b") + str(kind) + format(index, "02b") + format(addr, "014b")
+    return int(upper + "0" + format(upper.count("0"), "05b"), 2)
+
+
+def sample_records(count, seed=1812):
+    rng = random.Random(seed)
+    records = [Record(0, fuse.ROW, 0, 0), Record(255, fuse.COLUMN, 3, 143),
+               Record(255, fuse.ROW, 3, 16383), Record(128, fuse.COLUMN, 0, 0)]
+    while len(records) < count:
+        kind = rng.choice((fuse.ROW, fuse.COLUMN))
+        addr = rng.randrange(144 if kind == fuse.COLUMN else 16384)
+        records.append(Record(rng.randrange(256), kind, rng.randrange(4), addr))
+    return records
+
+
+def ones(word):
+    return [bit for bit in range(fuse.RECORD_BITS) if (word >> bit) & 1]
+
+
+def test_fuse_record_known_words():
+    assert fuse.encode(Record(0, fuse.ROW, 0, 0)) == 0x80000019
+    assert fuse.encode(Record(255, fuse.COLUMN, 3, 0x3FFF)) == 0xFFFFFFC0
+    assert fuse.encode(Record(0x81, fuse.COLUMN, 2, 5)) == 0xC0E00153
+    for record in sample_records(64):
+        word = fuse.encode(record)
+        assert word == reference_record(record.collar, record.kind, record.index, record.addr)
+        assert fuse.decode(word) == record
+        assert fuse.classify(word, WIDE) == "valid"
+
+
+def test_fuse_record_zero_bit_and_count():
+    word = fuse.encode(Record(3, fuse.ROW, 1, 77))
+    assert fuse.classify(word | 1 << fuse.ZERO_BIT, WIDE) == "bad"
+    for delta in (1, 2, 31):
+        assert fuse.classify(word ^ (word & 0x1F) ^ ((word + delta) & 0x1F), WIDE) == "bad"
+    assert fuse.classify(word & ~(1 << fuse.MARKER_BIT), WIDE) == "bad"
+    assert fuse.classify(0, WIDE) == "blank"
+
+
+def test_fuse_record_cut_in_program_order():
+    """A record cut after any number of its pulses reads back bad, and one cut
+    before its first pulse reads back blank."""
+    for record in sample_records(200):
+        word = fuse.encode(record)
+        order = fuse.program_order(word)
+        assert order[0] == fuse.MARKER_BIT
+        assert order[1:] == sorted(order[1:]) and sorted(order) == ones(word)
+        assert fuse.classify(0, WIDE) == "blank"
+        for done in range(1, len(order)):
+            cut = sum(1 << bit for bit in order[:done])
+            assert fuse.classify(cut, WIDE) == "bad", (record, done, hex(cut))
+        assert fuse.classify(sum(1 << bit for bit in order), WIDE) == "valid"
+
+
+def test_fuse_record_missing_ones():
+    """Every record with one, two or three of its 1s missing reads back bad."""
+    for record in sample_records(64, seed=2718):
+        word = fuse.encode(record)
+        bits = ones(word)
+        for size in (1, 2, 3):
+            for dropped in itertools.combinations(bits, size):
+                weak = word & ~sum(1 << bit for bit in dropped)
+                assert fuse.classify(weak, WIDE) == "bad", (record, dropped)

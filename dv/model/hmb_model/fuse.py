@@ -9,6 +9,9 @@ from .memory import Repair
 FUSE_RECORDS = 256
 RECORD_BITS = 32
 MARKER_BIT = 31
+CHECK_LOW = 6
+CHECK_MASK = 0x1F
+ZERO_BIT = 5
 ROW, COLUMN = 0, 1
 SPARES = 8
 ADDR_MASK = 0x3FFF
@@ -31,15 +34,8 @@ class Record:
 
 
 def check_bits(word):
-    """Bit i is the XOR of record bits 6 + i, 12 + i, 18 + i, 24 + i and 30 + i."""
-    check = 0
-    for i in range(6):
-        value = 0
-        for base in (6, 12, 18, 24, 30):
-            if base + i < RECORD_BITS:
-                value ^= (word >> (base + i)) & 1
-        check |= value << i
-    return check
+    """Number of 0 bits among record bits 31:6 (bit 5 stays zero)."""
+    return sum(1 for bit in range(CHECK_LOW, RECORD_BITS) if not (word >> bit) & 1)
 
 
 def encode(record):
@@ -58,7 +54,9 @@ def classify(word, descs):
     """'blank', 'valid' or 'bad' under the validity rules of the record format."""
     if word == 0:
         return "blank"
-    if not (word >> MARKER_BIT) & 1 or (word & 0x3F) != check_bits(word):
+    if not (word >> MARKER_BIT) & 1 or (word >> ZERO_BIT) & 1:
+        return "bad"
+    if (word & CHECK_MASK) != check_bits(word):
         return "bad"
     record = decode(word)
     if record.collar >= len(descs):
