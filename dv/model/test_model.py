@@ -404,3 +404,24 @@ def test_fuse_record_missing_ones():
             for dropped in itertools.combinations(bits, size):
                 weak = word & ~sum(1 << bit for bit in dropped)
                 assert fuse.classify(weak, WIDE) == "bad", (record, dropped)
+
+
+def test_rrf_write_limits():
+    desc = Descriptor(rows=12, mux_log2=1, width=20, spare_rows=2, spare_cols=1)
+    before = fuse.RepairWord.from_registers([0x8001] + [0] * 7, 0x01)
+    valid = 1 << 15
+    accepted = [[0] * 8,
+                [valid | 11] + [0] * 3 + [valid | 19] + [0] * 3,
+                [0, 0, 0, valid | 11, 0, 0, 0, valid | 19],
+                [0x7FFF, 0x3FFF, 12, 0x400C] + [20, 0x4014, 0x3FFF, 0x7FFF]]
+    refused = [[valid | 12] + [0] * 7,
+               [0] * 4 + [valid | 20] + [0] * 3,
+               [0, 0, 0, valid | 0x3FFF] + [0] * 4,
+               [0] * 7 + [valid | 0x4000 | 24],
+               [valid | 11] * 4 + [valid | 19] * 3 + [valid | 20]]
+    for fields in accepted:
+        word, was_refused = fuse.rrf_write(before, desc, fields, 0xA5)
+        assert not was_refused and word.fields == fields and word.flags == 0xA5
+    for fields in refused:
+        word, was_refused = fuse.rrf_write(before, desc, fields, 0xA5)
+        assert was_refused and word == before

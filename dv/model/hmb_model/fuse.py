@@ -132,6 +132,23 @@ class RepairWord:
         return isinstance(other, RepairWord) and self.spares == other.spares
 
 
+def rrf_write_refused(desc, fields):
+    """An RRF_CMD write is refused when a field it marks valid names a row or
+    IO not below the memory's, whatever the descriptor's spare counts."""
+    for slot, value in enumerate(fields):
+        kind = COLUMN if slot >= 4 else ROW
+        if value >> 15 & 1 and not in_memory(desc, kind, value & ADDR_MASK):
+            return True
+    return False
+
+
+def rrf_write(word, desc, fields, flags):
+    """The file word after an RRF_CMD write, and whether it was refused."""
+    if rrf_write_refused(desc, fields):
+        return word.copy(), True
+    return RepairWord.from_registers(fields, flags), False
+
+
 def records_of(build):
     """FUSE_RECORDS of a build."""
     return build.get("fuse_records", FUSE_RECORDS)
