@@ -210,7 +210,7 @@ module hmb_tap_cdc_formal
   logic ack_now;
 
   assign req_now = u_cdc.req_tck_q;
-  assign ack_now = u_cdc.ack_clk;
+  assign ack_now = u_cdc.ack_clk_q;
 
   always_ff @(posedge global_clk) begin
     req_prev    <= req_now;
@@ -240,6 +240,7 @@ module hmb_tap_cdc_formal
       assert (!(result_valid_q && !(result_rdata == answer_rdata_q && result_err == answer_err_q)));
 
       // design state
+      p_ack_flop : assert (ack_now == (u_cdc.state_q == 2'd2));
       p_live_is_request : assert (live_q == req_now);
       p_result_idle : assert (!(result_valid_q && live_q));
       p_answers_below_accepts : assert (answers_q <= accepts_q);

@@ -80,8 +80,11 @@ module hmb_tap_cdc
   // ===========================================================================
   // Synchronizers
   // ===========================================================================
+  // Both synchronizer inputs come straight from a flop of the sending
+  // domain. A decode of the transfer state could glitch between clk edges
+  // and be caught by tck as a false acknowledge.
   logic req_clk;
-  logic ack_clk;
+  logic ack_clk_q;
 
   hmb_sync u_req_sync (
       .clk  (clk),
@@ -95,7 +98,7 @@ module hmb_tap_cdc
   ) u_ack_sync (
       .clk  (tck),
       .rst_n(tap_rst_n),
-      .d    (ack_clk),
+      .d    (ack_clk_q),
       .q    (ack_tck)
   );
 
@@ -124,6 +127,7 @@ module hmb_tap_cdc
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state_q   <= XFER_IDLE;
+      ack_clk_q <= 1'b0;
       settle_q  <= '0;
       armed_q   <= 1'b0;
       dropped_q <= 1'b0;
@@ -140,16 +144,19 @@ module hmb_tap_cdc
         XFER_BUS: begin
           dropped_q <= dropped_q | ~req_clk;
           if (regs.ack) begin
-            state_q <= (dropped_q | ~req_clk) ? XFER_IDLE : XFER_ACK;
+            state_q   <= (dropped_q | ~req_clk) ? XFER_IDLE : XFER_ACK;
+            ack_clk_q <= ~(dropped_q | ~req_clk);
           end
         end
         XFER_ACK: begin
           if (!req_clk) begin
-            state_q <= XFER_IDLE;
+            state_q   <= XFER_IDLE;
+            ack_clk_q <= 1'b0;
           end
         end
         default: begin
-          state_q <= XFER_IDLE;
+          state_q   <= XFER_IDLE;
+          ack_clk_q <= 1'b0;
         end
       endcase
     end
@@ -172,8 +179,6 @@ module hmb_tap_cdc
       answer_err_q   <= regs.err;
     end
   end
-
-  assign ack_clk    = state_q == XFER_ACK;
 
   assign regs.req   = state_q == XFER_BUS;
   assign regs.write = bus_write_q;

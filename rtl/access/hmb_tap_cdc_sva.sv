@@ -21,6 +21,7 @@ module hmb_tap_cdc_sva
     input logic              rst_n,
     input logic              req_clk,
     input logic              ack_clk,
+    input logic              ack_state,
     input logic              armed,
     input logic              accept,
     input logic [      31:0] answer_rdata,
@@ -74,6 +75,34 @@ module hmb_tap_cdc_sva
   a_accept_armed :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> armed && req_clk && !ack_clk);
 
+  // the acknowledge flop follows the transfer state, without a decode
+  a_ack_flop :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_clk == ack_state);
+
+  // ===========================================================================
+  // clk side: one access per request
+  // ===========================================================================
+  // A request is one high phase of the synchronized request, so it is taken
+  // at most once before it has been seen low, and only a taken request is
+  // acknowledged.
+  logic accepted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      accepted_q <= 1'b0;
+    end else if (accept) begin
+      accepted_q <= 1'b1;
+    end else if (!req_clk) begin
+      accepted_q <= 1'b0;
+    end
+  end
+
+  a_accept_once :
+  assert property (@(posedge clk) disable iff (!rst_n) accept |-> !accepted_q);
+
+  a_ack_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) ack_clk |-> accepted_q);
+
   // ===========================================================================
   // clk side: register bus master
   // ===========================================================================
@@ -107,7 +136,8 @@ bind hmb_tap_cdc hmb_tap_cdc_sva u_tap_cdc_sva (
     .clk         (clk),
     .rst_n       (rst_n),
     .req_clk     (req_clk),
-    .ack_clk     (ack_clk),
+    .ack_clk     (ack_clk_q),
+    .ack_state   (state_q == XFER_ACK),
     .armed       (armed_q),
     .accept      (accept),
     .answer_rdata(answer_rdata_q),
