@@ -298,12 +298,20 @@ sense latency plus one cycle (three cycles with a latency of two). A blank
 record or the last record of the array ends the sense, and NEXT is loaded in
 that cycle. Each returned record is registered together with the spare count
 and the row or IO count of its collar and kind, looked up in the descriptor
-table from ``efuse_rdata``. In the next cycle the record is checked against
-these and the other validity rules of the specification (marker, check bits,
-collar below ``NUM_COLLARS``, spare index below the spare count, address
-below the row or IO count), so the check cycle holds only compares. A valid
-record is pushed into the merge queue, and a bad one increments BAD and
+table from ``efuse_rdata``, and with the number of 0 bits among its bits 31:6.
+The count is formed in four groups of seven bits and a two-level adder tree
+(``fuse_check`` in ``hmb_pkg``), beside the table lookup. In the next cycle the
+record is checked against these and the other validity rules of the
+specification (marker set, bit 5 clear, bits 4:0 equal to the registered zero
+count, collar below ``NUM_COLLARS``, spare index below the spare count,
+address below the row or IO count), so the check cycle holds only compares. A
+valid record is pushed into the merge queue, and a bad one increments BAD and
 pulses ``err``.
+
+A bit that a cut or weak pulse left blank can only turn a 1 into a 0. Among
+bits 31:6 this raises the zero count, and among bits 4:0 it lowers the stored
+count, so a record with any set of missing 1s fails the compare. A parity
+check would miss an even number of missing 1s in one parity group.
 
 The merge queue holds four records. A sense is issued only while the queue
 holds at most two, which leaves room for the record being checked and the
@@ -351,7 +359,9 @@ Words without work cost one cycle each, so FUSE_PROG with nothing to program
 ends about ``NUM_COLLARS + 8`` cycles after it starts.
 
 For each spare of the captured word, lowest field first, the record is built
-and programmed at NEXT. The sequence is one set-up cycle, a 16-cycle pulse on
+and programmed at NEXT. The record is registered without its check bits, and
+the zero count is added in the set-up cycle, so the spare pick and the count
+sit in separate cycles. The sequence is one set-up cycle, a 16-cycle pulse on
 bit 31, and then for each other 1 bit in ascending order one cycle with
 ``efuse_prog`` low followed by a 16-cycle pulse. ``efuse_addr`` and
 ``efuse_bit`` change only in the cycles with ``efuse_prog`` low. After the
@@ -399,3 +409,7 @@ listed below, besides the port protocol checks of every requester.
      - The merge queue, the unwritten records and the write buffer stay within their sizes.
    * - ``a_merge_in_memory``, ``a_prog_in_memory``
      - A merged record, and the record of every program pulse, names a row below ``rows`` or an IO below ``width`` of its collar.
+   * - ``a_sense_class``, ``a_merge_coded``
+     - Every checked record is merged exactly when its marker is set, bit 5 is clear, its check equals the zero count of bits 31:6 (counted with ``$countones``) and it lies within its descriptor, and is counted bad otherwise.
+   * - ``a_prog_coded``
+     - Every program pulse blows a 1 bit of a record with a correct check.

@@ -1293,11 +1293,88 @@ async def reset_mid_program(dut):
 
 
 # =============================================================================
+# Records with 1s missing
+# =============================================================================
+def ones_of(word):
+    return [bit for bit in range(32) if word >> bit & 1]
+
+
+def drop_bits(word, bits):
+    for bit in bits:
+        word &= ~(1 << bit)
+    return word
+
+
+def damaged_records(rng, word):
+    """Copies of a record with some of its 1s blank: every cut of the
+    program order, each single 1, random sets, pairs of one parity lane of
+    the former check, and 1s missing from the check field only."""
+    ones = ones_of(word)
+    order = fmodel.program_order(word)
+    damaged = [drop_bits(word, order[cut:]) for cut in range(1, len(order))]
+    damaged += [drop_bits(word, [bit]) for bit in ones]
+    for _ in range(6):
+        damaged.append(drop_bits(word, rng.sample(ones, rng.randint(2, len(ones) - 1))))
+    for lane in range(6):
+        pair = [bit for bit in ones if bit >= 6 and (bit - 6) % 6 == lane][:2]
+        if len(pair) == 2:
+            damaged.append(drop_bits(word, pair))
+    check_ones = [bit for bit in ones if bit < 5]
+    if check_ones:
+        damaged.append(drop_bits(word, check_ones))
+    return [value for value in damaged if value not in (0, word)]
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def fuse_missing_ones(dut):
+    """Records with any set of their 1s blank, as a cut FUSE_PROG or a weak
+    bit leaves them, are bad at the sense, and the valid records between
+    them still merge."""
+    bench = Bench(dut, seed=47)
+    rng = bench.rng
+
+    # A row record for collar 0x82 cut after bit 23 keeps the marker and the
+    # low fields but reads collar 0, which an interleaved parity accepts.
+    cut_82 = drop_bits(record(0x82, ROW, 0, 5), range(24, 31))
+    sources = [record(3, COLUMN, 1, 77), record(7, ROW, 3, 1000), record(0, ROW, 1, 15),
+               record(15, COLUMN, 3, 35), record(12, ROW, 0, 0)]
+    array = {0: cut_82}
+    index = 1
+    for word in sources:
+        for damaged in damaged_records(rng, word)[:40]:
+            if index >= FUSE_RECORDS - 1:
+                break
+            array[index] = damaged
+            index += 1
+        if index < FUSE_RECORDS - 1:
+            array[index] = word
+            index += 1
+    kinds = collections.Counter(fmodel.classify(word, DESCS) for word in array.values())
+    damaged_kinds = collections.Counter(
+        fmodel.classify(word, DESCS) for word in array.values() if word not in sources)
+    bench.check(damaged_kinds == collections.Counter({"bad": len(array) - len(sources)}),
+                "model: damaged records classed %s" % dict(damaged_kinds))
+    bench.check(fmodel.classify(cut_82, DESCS) == "bad" and fmodel.decode(cut_82).collar == 0,
+                "model: cut record %#010x classed %s" % (cut_82, fmodel.classify(cut_82, DESCS)))
+
+    await bench.start(array=array)
+    await bench.power_on()
+    sensed = await sense_checked(bench, array, "power-on sense")
+    bench.check(sensed.bad == kinds["bad"] and sensed.next == len(array),
+                "model: sense reads %d records with %d bad, expected %d with %d"
+                % (sensed.next, sensed.bad, len(array), kinds["bad"]))
+    check_images(bench, sensed_words(array), "power-on load")
+    dut._log.info("FUSE_MISSING_ONES records=%d bad=%d valid=%d"
+                  % (len(array), kinds["bad"], kinds["valid"]))
+    bench.finish()
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 MAIN_CASES = ["register_wait_ra2_stream", "register_wait_mixed_traffic",
               "fuse_addresses_beyond_memory", "sense_latency", "reset_mid_traffic",
-              "load_request_first_cycle", "reset_mid_program"]
+              "load_request_first_cycle", "reset_mid_program", "fuse_missing_ones"]
 
 
 def _file_list(name):
