@@ -219,6 +219,44 @@ FLOG_DATA has ``L + 2`` wait states.
 FLOG_PTR increments, wrapping from 127 to 0, when a read of FLOG_DATA[6] is
 taken, whether or not the entry is held. A refused read does not move it.
 
+4.4 Repair register file access
+-------------------------------
+
+An RRF_CMD read raises the request on the register port of the repair
+register file in the cycle after the register file takes the write to
+RRF_CMD. An RRF_CMD write first spends one cycle in a check state, in which
+every spare that RRF_DATA marks valid is compared with the memory of the
+collar in RRF_ADDR. Row spares 0 to 3 must be below the descriptor's ``rows``
+and column spares 4 to 7 below its ``width``. The ``rows`` and ``width`` of
+RRF_ADDR are registered from the descriptor table every cycle, so the table
+read and the compares sit in separate cycles. RRF_ADDR cannot change during
+the access, and the register holds its size by the check cycle even when
+RRF_ADDR was written in the cycle before RRF_CMD.
+
+When a spare fails the compare, the write is refused. The check state
+returns to idle without a request, ERROR.CMD is set on the same edge, and the
+word, its fresh flags and RRF_DATA and RRF_FLAGS keep their values. The
+register write to RRF_CMD has already been answered without an error. An
+accepted write raises the request in the cycle after the check. The timing
+of both commands is given below, counted from the cycle in which the
+register file takes the RRF_CMD write.
+
+.. list-table:: RRF_CMD timing
+   :header-rows: 1
+
+   * - Command
+     - Port request
+     - RRF_READY high again, at the earliest
+   * - Read (1)
+     - Cycle 1
+     - Cycle 4, the cycle after the read data returns
+   * - Write (2), accepted
+     - Cycle 2
+     - Cycle 3, the cycle after the grant
+   * - Write (2), refused
+     - None
+     - Cycle 2, together with ERROR.CMD
+
 5. TAP
 ======
 
@@ -252,6 +290,15 @@ on a falling edge.
 The crossing ``hmb_tap_cdc`` carries one access at a time with a four-phase
 handshake, as shown below. Only the request and the acknowledge pass through
 synchronizers (``hmb_sync``, two flops).
+
+Every signal that enters a synchronizer is driven directly by a flop of its
+own domain, with no logic between that flop and the synchronizer's first
+stage. The request comes from ``req_tck_q`` in ``tck`` and the acknowledge
+from ``ack_clk_q`` in ``clk``. A decode of the transfer state in front of the
+synchronizer can glitch after a ``clk`` edge, and ``tck`` could sample the
+glitch as an acknowledge. ``ack_clk_q`` is therefore a flop of its own that
+is set and cleared on the same edges on which the transfer state enters and
+leaves its acknowledge value, so the handshake timing is that of the state.
 
 .. list-table:: TAP access handshake
    :header-rows: 1
@@ -333,10 +380,14 @@ The bound checkers ``hmb_access_sva`` (on ``hmb_apb``), ``hmb_csr_sva`` (on
    * - ``hmb_csr_sva``
      - RRF request held until grant, read data only while an RRF_CMD read is waiting for it.
    * - ``hmb_csr_sva``
+     - No RRF write request holds a valid spare at or above the ``rows`` or ``width`` of its collar (``a_rrf_write_in_memory``), and a refused write ends the access without a request (``a_rrf_refused_no_request``).
+   * - ``hmb_csr_sva``
      - One fail log read at a time, ``diag.rd_valid`` only while a read waits, no acknowledge while it waits, acknowledge in the cycle after the entry returns.
    * - ``hmb_tap_cdc_sva``
      - Request and its fields held until the acknowledge is seen or a cancel, no new request while the acknowledge is seen high, request dropped after the acknowledge.
    * - ``hmb_tap_cdc_sva``
      - Acknowledge raised only while the request is seen, held while it is seen and dropped after it falls, answer stable while the acknowledge is up, a request taken only once armed.
+   * - ``hmb_tap_cdc_sva``
+     - The acknowledge flop equals the acknowledge value of the transfer state (``a_ack_flop``). Each request, one high phase of the synchronized request, is accepted at most once (``a_accept_once``), and only an accepted request is acknowledged (``a_ack_accepted``).
    * - ``hmb_tap_cdc_sva``
      - TAP register bus request held until ``ack`` with its fields, dropped after ``ack``, no bus request while the acknowledge is up.

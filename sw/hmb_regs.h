@@ -167,6 +167,7 @@
 #define HMB_RRF_ADDR_MASK      0xFFu
 
 #define HMB_RRF_CMD_READ       1u
+/* refused with ERROR.CMD when a valid spare is not below the memory's rows or width */
 #define HMB_RRF_CMD_WRITE      2u
 
 /* spares 0 to 3 are row spares, 4 to 7 column spares */

@@ -127,6 +127,7 @@ module hmb_csr
 
   typedef enum logic [1:0] {
     RRF_IDLE,
+    RRF_CHECK,
     RRF_REQUEST,
     RRF_READ
   } rrf_state_e;
@@ -252,6 +253,7 @@ module hmb_csr
   spare_array_t                                 spare_q;
   rrf_state_e                                   rrf_state_q;
   logic                                         rrf_we_q;
+  logic                                         rrf_refused;
   logic         [ FLOG_CNT_W-1:0]               flog_stop_n;
   logic         [ FLOG_CNT_W-1:0]               flog_count;
   logic         [      CNT_W-1:0]               flog_dropped;
@@ -572,7 +574,7 @@ module hmb_csr
 
   always_comb begin
     error_set             = '0;
-    error_set[ERR_CMD]    = run.cmd_err | cmd_refused_q;
+    error_set[ERR_CMD]    = run.cmd_err | cmd_refused_q | rrf_refused;
     error_set[ERR_WEIGHT] = run.weight_skip;
     error_set[ERR_TAG]    = |tag_err_q;
     error_set[ERR_LOAD]   = load_fail;
@@ -637,12 +639,40 @@ module hmb_csr
   // ===========================================================================
   // Repair register file access
   // ===========================================================================
-  logic         rrf_start;
-  spare_array_t spare_next;
+  // A write spends one cycle in RRF_CHECK, where the spares it marks valid are
+  // compared with the memory size of RRF_ADDR. The size is read from the
+  // descriptor table into a register first, so the table and the compares sit
+  // in separate cycles. RRF_ADDR cannot change while the access runs, and the
+  // size register has caught up with it by the check cycle.
+  logic                      rrf_start;
+  logic                      rrf_beyond;
+  logic         [ROWS_W-1:0] rrf_rows_q;
+  logic         [ROWS_W-1:0] rrf_width_q;
+  spare_array_t              spare_next;
 
   assign rrf_start = write_en & (req_sel == SEL_RRF_CMD) & req_wstrb[0]
       & ((req_wdata[RRF_OP_W-1:0] == RRF_OP_READ) | (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE));
   assign rrf_busy = rrf_state_q != RRF_IDLE;
+
+  always_ff @(posedge clk) begin
+    rrf_rows_q  <= desc_of(rrf_addr_q).rows;
+    rrf_width_q <= ROWS_W'(desc_of(rrf_addr_q).width);
+  end
+
+  always_comb begin
+    rrf_beyond = 1'b0;
+    for (int s = 0; s < NUM_SPARES; s++) begin
+      if (spare_q[s].valid) begin
+        if (s < SPARE_ROWS) begin
+          rrf_beyond = rrf_beyond | (ROWS_W'(spare_q[s].addr) >= rrf_rows_q);
+        end else begin
+          rrf_beyond = rrf_beyond | (ROWS_W'(spare_q[s].addr) >= rrf_width_q);
+        end
+      end
+    end
+  end
+
+  assign rrf_refused = (rrf_state_q == RRF_CHECK) & rrf_beyond;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -652,9 +682,16 @@ module hmb_csr
       case (rrf_state_q)
         RRF_IDLE: begin
           if (rrf_start) begin
-            rrf_state_q <= RRF_REQUEST;
-            rrf_we_q    <= req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE;
+            rrf_we_q <= req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE;
+            if (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE) begin
+              rrf_state_q <= RRF_CHECK;
+            end else begin
+              rrf_state_q <= RRF_REQUEST;
+            end
           end
+        end
+        RRF_CHECK: begin
+          rrf_state_q <= rrf_beyond ? RRF_IDLE : RRF_REQUEST;
         end
         RRF_REQUEST: begin
           if (rrf.gnt) begin

@@ -29,6 +29,7 @@ module hmb_csr_sva
     input logic                        rrf_gnt,
     input logic                        rrf_rvalid,
     input logic                        rrf_busy,
+    input logic                        rrf_refused,
 
     // fail log reads
     input logic flog_wait,
@@ -89,6 +90,31 @@ module hmb_csr_sva
   assert property (rrf_rvalid |-> rrf_busy && !rrf_req);
 
   // ===========================================================================
+  // RRF_CMD writes within the memory
+  // ===========================================================================
+  // A refused write ends the access without a request, and no write that
+  // reaches the file holds a valid spare beyond the memory of its collar.
+  function automatic logic word_in_memory(input logic [COLLAR_W-1:0] collar, input rrf_word_t word);
+    word_in_memory = 1'b1;
+    for (int s = 0; s < SPARE_ROWS; s++) begin
+      if (word.row[s].valid && int'(word.row[s].addr) >= int'(desc_of(collar).rows)) begin
+        word_in_memory = 1'b0;
+      end
+    end
+    for (int s = 0; s < SPARE_COLS; s++) begin
+      if (word.col[s].valid && int'(word.col[s].addr) >= int'(desc_of(collar).width)) begin
+        word_in_memory = 1'b0;
+      end
+    end
+  endfunction
+
+  a_rrf_write_in_memory :
+  assert property (rrf_req && rrf_we |-> word_in_memory(rrf_addr, rrf_wdata));
+
+  a_rrf_refused_no_request :
+  assert property (rrf_refused |=> !rrf_req && !rrf_busy);
+
+  // ===========================================================================
   // Fail log reads
   // ===========================================================================
   // one read out at a time, and no answer on either bus until it returns
@@ -126,6 +152,7 @@ bind hmb_csr hmb_csr_sva u_csr_sva (
     .rrf_gnt      (rrf.gnt),
     .rrf_rvalid   (rrf.rvalid),
     .rrf_busy     (rrf_busy),
+    .rrf_refused  (rrf_refused),
     .flog_wait    (flog_wait),
     .flog_rd_req  (diag.rd_req),
     .flog_rd_valid(diag.rd_valid)
