@@ -90,3 +90,23 @@ The findings and their status are listed in the table below.
      - High
      - ``trst_n`` resets the TAP asynchronously with release synchronized to ``tck``, and the ``clk`` side ignores TAP requests after any reset until the request has been seen low.
      - ``test_tap[tap_resets]`` (``trst_n`` with ``tck`` stopped from random TAP state, ``trst_n`` in Shift-DR, ``rst_n`` with an access in flight, an access in the first cycle after each reset) and the formal proof of the crossing (``make formal``).
+   * - R-14
+     - A fuse bit only goes from 0 to 1, so a record cut by a reset during FUSE_PROG reads back with some of its 1s missing, and the interleaved 6-bit parity missed any even number of missing 1s in one group. A row record for collar 0x82, programmed from the marker and then from bit 0 upward and cut after bit 23, has bits 24 to 30 blank and read as a valid record for collar 0x00, so it repaired a row of the wrong memory.
+     - High
+     - Bit 5 is zero and bits 4:0 hold the number of 0 bits among bits 31:6. A missing 1 raises that count or lowers the stored one, so every record with 1s missing is bad. The zero count is registered beside the descriptor lookup at the sense, and added in the set-up cycle of FUSE_PROG.
+     - ``dv/tests/test_fuse_cut.py::test_fuse_cut``, the fuse record cases of ``dv/model/test_model.py``, and the unit bench cases ``test_rrf_bench[fuse_missing_ones]`` (every cut of the program order, single and random missing 1s, pairs of one former parity lane, the collar 0x82 case) and ``test_rrf_bench[reset_mid_program]``.
+   * - R-15
+     - The acknowledge that enters the ``tck`` synchronizer was decoded from the two-bit transfer state of ``hmb_tap_cdc``. A glitch of that decode after a ``clk`` edge could be sampled by ``tck`` as an acknowledge.
+     - Medium
+     - Every signal that enters a synchronizer comes directly from a flop of its own domain. The acknowledge is a flop set and cleared on the edges on which the state enters and leaves its acknowledge value, so the handshake timing is unchanged. ``a_ack_flop`` and ``a_accept_once`` check it in simulation.
+     - ``dv/tests/test_tap.py`` (Capture-DR on the sixth ``tck`` edge after Update-DR captures READY) and ``make formal-tap_cdc-prove formal-tap_cdc-cover``.
+   * - R-16
+     - An RRF_CMD write stored a valid spare beyond the memory of its collar, for example row 16 of a 16-row memory, and the chain image carried only its low ``row_bits`` bits, so the collar repaired row 0.
+     - Medium
+     - An RRF_CMD write whose valid spares are not below the descriptor's ``rows`` or ``width`` is refused with ERROR.CMD and leaves the word unchanged. The descriptor size of RRF_ADDR is registered before the compares. ``a_rrf_write_in_memory`` checks every write that reaches the file.
+     - ``test_commands[rrf_cmd_beyond_memory]`` over APB and ``test_tap[tap_rrf_cmd_beyond_memory]``.
+   * - R-17
+     - The simulated builds carried 10 of the 21 pairs of test bus distance (0 to 6) and read latency (1 to 3), all in the test build, so the tag and attribution path never ran at, for example, distance 0 with read latency 3.
+     - Medium
+     - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
+     - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
