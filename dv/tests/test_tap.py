@@ -609,6 +609,50 @@ async def tap_absent(dut):
 
 
 # =============================================================================
+# RRF_CMD refusal over the TAP
+# =============================================================================
+# TAP scans are slow, so a few of the APB cases on one collar
+TAP_LIMIT_COLLAR = 5
+TAP_LIMIT_CASES = ["below both", "row at rows", "invalid beyond", "column far",
+                   "between as column", "cleared"]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def tap_rrf_cmd_beyond_memory(dut):
+    """RRF_CMD writes at, below and beyond the rows and width over the TAP:
+    a refusal sets ERROR.CMD and leaves the word, with no ERROR in the
+    capture, and the next accepted write takes effect."""
+    from test_commands import RrfLimits, rrf_limit_cases
+
+    env, tap = await tap_powered(dut)
+    limits = RrfLimits(env.descs)
+    failures = []
+    cases = {case[0]: case for case in rrf_limit_cases(env.descs, [TAP_LIMIT_COLLAR])}
+    for name in TAP_LIMIT_CASES:
+        label, cid, fields, flags = cases["collar %d %s" % (TAP_LIMIT_COLLAR, name)]
+        word, refused = limits.expect(cid, fields, flags)
+        await env.write(REG["ERROR"], 0x1F)
+        for i in range(4):
+            await tap.write(REG["RRF_DATA"] + 4 * i, fields[2 * i] | fields[2 * i + 1] << 16)
+        await tap.write(REG["RRF_FLAGS"], flags)
+        await tap.write(REG["RRF_ADDR"], cid)
+        capture = await tap.access(REG["RRF_CMD"], 2, write=True)
+        if capture.error or capture.data:
+            failures.append("%s: RRF_CMD write captured %r" % (label, capture))
+        error = await tap.read(REG["ERROR"])
+        # read back over APB, which is faster than the TAP
+        _, got_fields, got_flags = await env.rrf_read(cid)
+        failures += RrfLimits.errors("TAP " + label, refused, error, word, got_fields,
+                                     got_flags)
+    env.log.info("RRF_CMD writes over the TAP: %d accepted, %d refused",
+                 limits.accepts, limits.refusals)
+    assert limits.accepts and limits.refusals
+    assert not failures, "\n".join(failures[:20] + tap.violations)
+    await final_checks(env, tap)
+    hmb_env.export_coverage("tap_rrf_cmd_beyond_memory")
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 TESTS = [
@@ -620,6 +664,7 @@ TESTS = [
     "tap_contention",
     "tap_resets",
     "tap_reset_mid_march",
+    "tap_rrf_cmd_beyond_memory",
 ]
 
 SOURCES = ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
