@@ -124,6 +124,68 @@ words of memories it is analysing, the scheduler writes only after every
 report of the run is in, the fuse controller runs only at power-on and in its
 own commands, and register access is refused while busy.
 
+1.4 RAM Mapping
+---------------
+
+The RAM wrappers in ``rtl/common`` (``hmb_ram_1rw`` and ``hmb_ram_1r1w``) hold
+their array in flops unless ``HMB_RAM_MACROS`` is defined, as it is in the
+synthesis builds. With the define, an array of 2,048 bits or more
+(``MACRO_MIN_BITS``) is built from the ASAP7 macros below, tiled across the
+word. A single-port array of up to 128 words uses a register file with one
+address on both ports, because it is smaller than the single-port RAM of the
+same depth. Both wrappers keep a read latency of one cycle. The read data is
+valid only in the cycle after a read, because the macros' read data is unknown
+after a cycle without one.
+
+The macro is chosen by the depth of the array, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Macro
+     - Wrappers
+   * - 1 to 32
+     - ``fakeregfile_32x46``
+     - both
+   * - 33 to 64
+     - ``fakeregfile_64x64``
+     - both
+   * - 65 to 128
+     - ``fakeregfile_128x64``
+     - both
+   * - 129 to 256
+     - ``fakeram7_256x34``
+     - ``hmb_ram_1rw``
+
+The arrays placed in macros are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Macros
+   * - Tag history, per slot
+     - 64 x 33
+     - one ``fakeregfile_64x64``
+   * - Fail log entries
+     - 128 x ``$bits(flog_entry_t)``
+     - ``fakeregfile_128x64`` tiles
+   * - Repair register file, test and pnr builds
+     - 16 x 136
+     - three ``fakeregfile_32x46``
+   * - Repair register file, load and full builds
+     - 256 x 136
+     - four ``fakeram7_256x34``
+
+Behavioural models of the four macros are in ``rtl/common/macros`` and are
+listed in ``rtl/common/macros.f``, for simulation only. Synthesis takes the
+Liberty views instead. The models return the old word on a read of the word
+written on the same edge, and drive unknown read data after a cycle without a
+read. The sequencer and register file benches each have a case built with
+``HMB_RAM_MACROS`` (``test_seq_ram_macros`` and ``test_rrf_ram_macros``).
+
 2. Repair Distribution
 ======================
 

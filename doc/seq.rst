@@ -214,7 +214,8 @@ counters and the lane register.
 Each OP writes its logical row, logical column-mux position, element,
 operation index and loop count into a 64-entry history at its tag. END writes
 a zero entry. The history is an ``hmb_ram_1r1w`` instance with a registered
-read.
+read. In the synthesis builds it is one ``fakeregfile_64x64`` macro per slot
+(see the RAM mapping section of the repair storage notes).
 
 6.2 In-flight window
 --------------------

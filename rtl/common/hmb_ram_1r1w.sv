@@ -23,14 +23,18 @@ module hmb_ram_1r1w #(
   // Users sample rdata only in the cycle after a read, because a macro's read
   // data goes unknown after a cycle without a read.
 `ifdef HMB_RAM_MACROS
-  localparam bit MACRO = (WIDTH * DEPTH) > 4096;
+  localparam bit MACRO_BUILD = 1'b1;
 `else
-  localparam bit MACRO = 1'b0;
+  localparam bit MACRO_BUILD = 1'b0;
 `endif
+
+  // smallest array placed in macros
+  localparam int unsigned MACRO_MIN_BITS = 2048;
+  localparam bit MACRO = MACRO_BUILD && ((WIDTH * DEPTH) >= MACRO_MIN_BITS);
 
 `ifdef HMB_RAM_MACROS
   // ===========================================================================
-  // ASAP7 macro tiles
+  // ASAP7 register file tiles
   // ===========================================================================
   if (MACRO) begin : g_macro
     localparam int unsigned TILE_W = (DEPTH <= 32) ? 46 : 64;
@@ -46,6 +50,11 @@ module hmb_ram_1r1w #(
     assign tile_waddr = TILE_AW'(waddr);
     assign tile_raddr = TILE_AW'(raddr);
     assign rdata      = tile_rdata[WIDTH-1:0];
+
+    if (TILES * TILE_W > WIDTH) begin : g_pad
+      logic unused_pad;
+      assign unused_pad = ^tile_rdata[TILES*TILE_W-1:WIDTH];
+    end
 
     for (genvar t = 0; t < TILES; t++) begin : g_tile
       if (DEPTH <= 32) begin : g_32x46

@@ -1305,7 +1305,7 @@ def _file_list(name):
             if line.strip().endswith(".sv")]
 
 
-def _build(name, latency):
+def _build(name, latency, macros=False):
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
     import hmb_env
 
@@ -1317,13 +1317,17 @@ def _build(name, latency):
                + _file_list("rtl/fuse/fuse_sva.f") + _file_list("rtl/rdist/rdist.f")
                + _file_list("rtl/rdist/rdist_sva.f")
                + [ROOT / "dv" / "tb" / "hmb_efuse_model.sv", HERE / "hmb_rrf_tb.sv"])
+    args = None
+    if macros:
+        sources += _file_list("rtl/common/macros.f")
+        args = hmb_env.SIM_ARGS + ["-DHMB_RAM_MACROS"]
     hmb_env.sim_build(name, "hmb_rrf_tb", sources, parameters={"EFUSE_SENSE_LAT": latency},
-                      public=False, timescale=None)
+                      args=args, public=False, timescale=None)
     return hmb_env
 
 
-def _run(name, latency, cases, label):
-    hmb_env = _build(name, latency)
+def _run(name, latency, cases, label, macros=False):
+    hmb_env = _build(name, latency, macros)
     total, failed = hmb_env.sim_run(name, "hmb_rrf_tb", "test_rrf", testcase=cases,
                                     label=label)
     log = hmb_env.sim_log(name, label)
@@ -1335,6 +1339,11 @@ def _run(name, latency, cases, label):
 @pytest.mark.parametrize("case", MAIN_CASES)
 def test_rrf_bench(case):
     _run("unit_rrf", 2, [case], case)
+
+
+# The register file words sit in register file macros in this build.
+def test_rrf_ram_macros():
+    _run("unit_rrf_macros", 2, MAIN_CASES, "ram_macros", macros=True)
 
 
 @pytest.mark.parametrize("latency", SENSE_LATENCIES)

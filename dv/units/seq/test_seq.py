@@ -1176,7 +1176,8 @@ async def test_flog_limits(dut):
 # =============================================================================
 # Runner
 # =============================================================================
-def run_bench(test_filter):
+def run_bench(test_filter, macros=False):
+    """macros builds the RAM wrappers on the platform macro models."""
     import sys
 
     here = Path(__file__).resolve().parent
@@ -1191,16 +1192,22 @@ def run_bench(test_filter):
         for line in (root / flist).read_text().split():
             sources.append(root / line)
     sources.append(here / "hmb_seq_tb.sv")
+    name = "unit_seq"
+    defines = []
+    if macros:
+        name = "unit_seq_macros"
+        defines = ["-DHMB_RAM_MACROS"]
+        sources += [root / line for line in (root / "rtl/common/macros.f").read_text().split()]
     hmb_env.sim_build(
-        "unit_seq", "hmb_seq_tb", sources, public=True, timescale=None,
+        name, "hmb_seq_tb", sources, public=True, timescale=None,
         args=["--assert", "-Wno-fatal", "-Wno-UNUSEDPARAM", "-Wno-UNUSEDSIGNAL",
-              "--x-assign", "unique", "--x-initial", "unique"])
+              "--x-assign", "unique", "--x-initial", "unique"] + defines)
     label = os.environ.get("PYTEST_CURRENT_TEST", "all").split("::")[-1].split()[0]
     total, failed = hmb_env.sim_run(
-        "unit_seq", "hmb_seq_tb", "test_seq", label=label, plusargs=["+verilator+rand+reset+2"],
+        name, "hmb_seq_tb", "test_seq", label=label, plusargs=["+verilator+rand+reset+2"],
         extra_env={} if test_filter is None else {"COCOTB_TEST_FILTER": test_filter})
     assert total > 0 and failed == 0, "%d of %d cocotb tests failed\n%s" % (
-        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_seq", label)))
+        failed, total, hmb_env.failure_text(hmb_env.sim_log(name, label)))
 
 
 def test_seq():
@@ -1209,3 +1216,8 @@ def test_seq():
 
 def test_seq_zero_pause_chain():
     run_bench(r"\.test_zero_pause_chain$")
+
+
+# The tag history and the fail log sit in register file macros in this build.
+def test_seq_ram_macros():
+    run_bench(r"^(?!.*\.test_zero_pause_chain$)", macros=True)
