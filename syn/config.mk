@@ -8,15 +8,19 @@ HMB_SYNTH ?= pnr
 # -----------------------------------------------------------------------------
 # Design
 # -----------------------------------------------------------------------------
+# A configuration that includes this one may set its own design and files.
 export PLATFORM        = asap7
-export DESIGN_NAME     = hmb_top
-export DESIGN_NICKNAME = hmb_$(HMB_SYNTH)
+export DESIGN_NAME     ?= hmb_top
+export DESIGN_NICKNAME ?= hmb_$(HMB_SYNTH)
 
 # The build file lists nest one level deep (-f per unit).
+ifndef VERILOG_FILES
 export VERILOG_FILES := $(shell cd $(HMB_ROOT) && \
   while read -r first second; do \
     if [ "$$first" = "-f" ]; then cat $$second; else echo $$first; fi; \
   done < rtl/hmb_$(HMB_SYNTH).f | sed 's|^|$(HMB_ROOT)/|')
+endif
+export VERILOG_FILES
 
 export VERILOG_TOP_PARAMS = FAIL_LOG_EN 1 FUSE_EN 1 TAP_EN 1
 export VERILOG_DEFINES    = -D HMB_RAM_MACROS
@@ -28,6 +32,11 @@ export SDC_FILE           = $(HMB_ROOT)/syn/hmb_top.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export SYNTH_CANONICALIZE_TCL = $(HMB_ROOT)/syn/canonicalize.tcl
+
+# The canonicalize hook leaves one module per unit and per collar variant,
+# each kept through mapping, with constants still propagated across them.
+export SYNTH_HIERARCHICAL = 1
+export SYNTH_OPT_HIER     = 1
 export ADDER_MAP_FILE     :=
 
 # -----------------------------------------------------------------------------
@@ -41,9 +50,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # -----------------------------------------------------------------------------
 # Macros
 # -----------------------------------------------------------------------------
-# Arrays above 4,096 bits are mapped by the RAM wrappers to these macros.
-HMB_MACROS = fakeram7_128x64 \
-             fakeram7_256x34 \
+# Arrays of 2,048 bits or more are mapped by the RAM wrappers to these macros.
+HMB_MACROS = fakeram7_256x34 \
              fakeregfile_32x46 \
              fakeregfile_64x64 \
              fakeregfile_128x64

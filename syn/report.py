@@ -33,58 +33,33 @@ class ReportError(Exception):
 
 
 # =============================================================================
-# Flow statistics
+# Run time
 # =============================================================================
-def read_stat(path):
-    """Cell, flop, latch and macro counts and area of the flat netlist."""
-    stat_line = {
-        "wires": re.compile(r"^\d+\s+-\s+(public )?wire( bits)?s?$"),
-        "ports": re.compile(r"^\d+\s+-\s+port( bits)?s?$"),
-        "cells": re.compile(r"^(\d+)\s+(\S+)\s+cells$"),
-        "type": re.compile(r"^(\d+)\s+(\S+)\s+([A-Za-z]\w*)$"),
-        "area": re.compile(r"^Chip area for module '\\hmb_top': ([0-9.eE+]+)$"),
-        "frame": re.compile(r"^(\+-+.*|\|.*)$"),
-    }
-    result = {"flops": 0, "latches": 0, "macros": 0, "types": 0}
-    inside = False
+def read_time(path):
+    """Wall time in seconds and peak memory in GB from /usr/bin/time -v."""
+    result = {}
     with open(path, encoding="utf-8") as handle:
         for raw in handle:
             line = raw.strip()
-            if line == "=== hmb_top ===":
-                inside = True
-                continue
-            if not inside or not line:
-                continue
-            if stat_line["frame"].match(line) or stat_line["wires"].match(line):
-                continue
-            if stat_line["ports"].match(line):
-                continue
-            match = stat_line["cells"].match(line)
+            match = re.match(r"^Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([0-9:.]+)$", line)
             if match:
-                result["cells"] = int(match.group(1))
+                seconds = 0.0
+                for part in match.group(1).split(":"):
+                    seconds = seconds * 60 + float(part)
+                result["wall"] = seconds
                 continue
-            match = stat_line["area"].match(line)
+            match = re.match(r"^Maximum resident set size \(kbytes\): (\d+)$", line)
             if match:
-                result["area"] = float(match.group(1))
-                inside = False
+                result["peak"] = int(match.group(1)) / 1024 / 1024
                 continue
-            match = stat_line["type"].match(line)
+            match = re.match(r"^Exit status: (\d+)$", line)
             if match:
-                count, kind = int(match.group(1)), match.group(3)
-                result["types"] += count
-                if FLOP.match(kind):
-                    result["flops"] += count
-                elif LATCH.match(kind):
-                    result["latches"] += count
-                elif MACRO.match(kind):
-                    result["macros"] += count
-                continue
-            raise ReportError(f"{path}: unparsed line: {line}")
-    for key in ("cells", "area"):
+                result["status"] = int(match.group(1))
+    for key in ("wall", "peak", "status"):
         if key not in result:
             raise ReportError(f"{path}: no {key} figure")
-    if result["types"] != result["cells"]:
-        raise ReportError(f"{path}: cell types sum to {result['types']}, not {result['cells']}")
+    if result["status"] != 0:
+        raise ReportError(f"{path}: synthesis exited with {result['status']}")
     return result
 
 
@@ -146,13 +121,17 @@ def check_logs(read_log, synth_log):
         removed = re.findall(r"^hmb: (\d+) undriven markers removed$", handle.read(), re.M)
     if len(removed) != 1:
         raise ReportError(f"{read_log}: no marker removal line")
+    with open(read_log, encoding="utf-8") as handle:
+        merge = re.findall(r"^hmb: (\d+) collars in (\d+) variants, (\d+) merged$", handle.read(), re.M)
+    if len(merge) != 1:
+        raise ReportError(f"{read_log}: no collar merge line")
     # the read step ends with an opt_clean that would resolve a conflict too
     for log in (read_log, synth_log):
         with open(log, encoding="utf-8") as handle:
             conflicts = handle.read().count("Driver-driver conflict")
         if conflicts:
             raise ReportError(f"{log}: {conflicts} driver conflicts")
-    return int(removed[0])
+    return int(removed[0]), tuple(int(value) for value in merge[0][:2])
 
 
 # =============================================================================
@@ -171,15 +150,20 @@ def timing_unit(key):
 
 
 def unit_of(module):
-    """Unit label of a submodule cut by syn/units.tcl."""
+    """Unit label of a module kept by syn/canonicalize.tcl."""
     if module == "hmb_top":
         return "top level"
+    if re.match(r"^hmb_unit_collar_\d+$", module):
+        return LABELS["collars"]
+    if module in ("hmb_unit_apb", "hmb_unit_csr", "hmb_unit_tap"):
+        return LABELS["access"]
     if not module.startswith("hmb_unit_"):
         raise ReportError(f"module {module} belongs to no unit")
     return timing_unit(module.removeprefix("hmb_unit_"))
 
 
 def read_units(path):
+    """Design totals, and cells, flops and area per unit over every instance."""
     # stat prints the liberty decompression notes ahead of the JSON text
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().splitlines()
@@ -190,37 +174,68 @@ def read_units(path):
         if not re.match(r"^Found gzip magic in file `\S+', decompressing using zlib\.$", line):
             raise ReportError(f"{path}: unparsed line: {line}")
     stat = json.loads("\n".join(lines[start:]))
-    modules = stat.get("modules")
-    if not modules:
-        raise ReportError(f"{path}: no module statistics")
-
-    names = {name.lstrip("\\") for name in modules}
+    modules = {name.lstrip("\\"): entry for name, entry in stat.get("modules", {}).items()}
+    design = stat.get("design")
+    if not modules or not design:
+        raise ReportError(f"{path}: no module or design statistics")
+    if "hmb_top" not in modules:
+        raise ReportError(f"{path}: no hmb_top module")
     for name, entry in modules.items():
-        # a module without cells, such as a zero-stage delay, has no area entry
         if "area" not in entry:
-            if entry["num_cells_by_type"]:
-                raise ReportError(f"{path}: no area for {name}")
-            entry["area"] = 0.0
+            raise ReportError(f"{path}: no area for {name}")
+
+    # instances of each module, from the top down
+    count = {name: 0 for name in modules}
+    count["hmb_top"] = 1
+    order = ["hmb_top"]
+    for name in order:
+        for kind, number in modules[name]["num_cells_by_type"].items():
+            if kind in modules:
+                if count[kind] == 0:
+                    order.append(kind)
+                count[kind] += count[name] * number
+    unused = [name for name in modules if count[name] == 0]
+    if unused:
+        raise ReportError(f"{path}: modules without an instance: {unused}")
+
     units = {}
     for name, entry in modules.items():
-        module = name.lstrip("\\")
         own_cells = 0
         own_flops = 0
         child_area = 0.0
-        for kind, count in entry["num_cells_by_type"].items():
-            if kind in names:
-                child_area += count * modules["\\" + kind]["area"]
+        for kind, number in entry["num_cells_by_type"].items():
+            if kind in modules:
+                child_area += number * modules[kind]["area"]
                 continue
-            own_cells += count
+            own_cells += number
             if FLOP.match(kind):
-                own_flops += count
-        unit = units.setdefault(unit_of(module), [0, 0, 0.0])
-        unit[0] += own_cells
-        unit[1] += own_flops
+                own_flops += number
         # rounding of the hierarchical areas leaves residues on glue modules
         own_area = entry["area"] - child_area
-        unit[2] += own_area if abs(own_area) >= 0.05 else 0.0
-    return units
+        own_area = own_area if abs(own_area) >= 0.05 else 0.0
+        unit = units.setdefault(unit_of(name), [0, 0, 0.0])
+        unit[0] += count[name] * own_cells
+        unit[1] += count[name] * own_flops
+        unit[2] += count[name] * own_area
+
+    totals = {"cells": 0, "flops": 0, "latches": 0, "macros": 0, "area": float(design["area"])}
+    for kind, number in design["num_cells_by_type"].items():
+        if kind in modules:
+            continue
+        totals["cells"] += number
+        if FLOP.match(kind):
+            totals["flops"] += number
+        elif LATCH.match(kind):
+            totals["latches"] += number
+        elif MACRO.match(kind):
+            totals["macros"] += number
+    if totals["cells"] != design["num_cells"]:
+        raise ReportError(f"{path}: cell types sum to {totals['cells']}, not {design['num_cells']}")
+    summed = [sum(unit[index] for unit in units.values()) for index in range(3)]
+    if summed[0] != totals["cells"] or summed[1] != totals["flops"]:
+        raise ReportError(f"{path}: units sum to {summed[0]} cells and {summed[1]} flops, "
+                          f"not {totals['cells']} and {totals['flops']}")
+    return totals, units
 
 
 def unit_order(name):
@@ -238,7 +253,7 @@ def unit_order(name):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", required=True)
-    parser.add_argument("--stat", required=True)
+    parser.add_argument("--time", required=True)
     parser.add_argument("--timing", required=True)
     parser.add_argument("--units", required=True)
     parser.add_argument("--read-log", required=True)
@@ -247,10 +262,10 @@ def main():
     args = parser.parse_args()
 
     try:
-        stat = read_stat(args.stat)
+        run = read_time(args.time)
         timing = read_timing(args.timing)
-        units = read_units(args.units)
-        markers = check_logs(args.read_log, args.synth_log)
+        stat, units = read_units(args.units)
+        markers, (collars, variants) = check_logs(args.read_log, args.synth_log)
     except (OSError, ValueError, KeyError, ReportError) as error:
         print(f"synth {args.build}: {error}", file=sys.stderr)
         return 1
@@ -261,6 +276,9 @@ def main():
     print(f"  latches      {stat['latches']:>10}")
     print(f"  macros       {stat['macros']:>10}")
     print(f"  markers      {markers:>10}   undriven markers removed after reading")
+    print(f"  collars      {collars:>10}   in {variants} variants, each mapped once")
+    print(f"  run time (s) {run['wall']:>10.0f}   synthesis, wall clock")
+    print(f"  memory (GB)  {run['peak']:>10.2f}   synthesis, peak resident")
     print(f"  area (um2)   {stat['area']:>10.1f}")
     print(f"  WNS (ps)     {float(timing['wns']):>10.1f}   slow corner, before placement")
     print(f"  TNS (ps)     {float(timing['tns']):>10.1f}")

@@ -4,7 +4,7 @@
 
 SYNTH_BUILDS := pnr full
 SYNTH_DIR    := $(BUILD_DIR)/synth
-SYNTH_CORES  := 3
+SYNTH_CORES  := 2
 
 # Synthesis runs with the option units enabled, whatever the top defaults.
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
@@ -26,7 +26,8 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
 	@mkdir -p $(SYNTH_OUT)
 	@echo "synth $*: netlist"
-	@TMPDIR=/tmp $(SYNTH_FLOW) synth > $(SYNTH_OUT)/flow.log 2>&1 \
+	@TMPDIR=/tmp /usr/bin/time -v -o $(SYNTH_OUT)/synth_time.txt \
+		$(SYNTH_FLOW) synth > $(SYNTH_OUT)/flow.log 2>&1 \
 		|| (tail -n 30 $(SYNTH_OUT)/flow.log; exit 1)
 	@echo "synth $*: timing"
 	@HMB_TIMING_REPORT=$(CURDIR)/$(SYNTH_OUT)/timing.txt $(SYNTH_FLOW) run \
@@ -38,7 +39,7 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 		RUN_YOSYS_ARGS="-c $(CURDIR)/syn/units.tcl" > $(SYNTH_OUT)/units.log 2>&1 \
 		|| (tail -n 30 $(SYNTH_OUT)/units.log; exit 1)
 	@$(HOST_PY) syn/report.py --build $* \
-		--stat $(SYNTH_DIR)/reports/asap7/hmb_$*/base/synth_stat.txt \
+		--time $(SYNTH_OUT)/synth_time.txt \
 		--timing $(SYNTH_OUT)/timing.txt \
 		--units $(SYNTH_OUT)/units.json \
 		--read-log $(SYNTH_DIR)/logs/asap7/hmb_$*/base/1_1_yosys_canonicalize.log \

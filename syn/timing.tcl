@@ -50,25 +50,26 @@ foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $pa
 # -----------------------------------------------------------------------------
 # Worst register-to-register path per unit
 # -----------------------------------------------------------------------------
-# Flops keep their instance path through synthesis and are sorted into units
-# by name, and the RA1 pattern captures the slice number. Interface registers
-# are named after the scope that holds the interface and fall under the top.
+# Each unit is one instance of the netlist, so a flop belongs to the unit
+# named by the first level of its path. The RA1 slices are cut out under
+# their module name, and the pattern captures the slice number. Flops of the
+# glue and its interface registers fall under the top.
 set unit_patterns {
-  collars {^g_collar\[\d+\]\.u_collar\.}
-  tbus    {^u_tbus\.}
-  sched   {^u_ctrl\.u_sched\.}
-  seq     {^u_ctrl\.u_seq\.}
-  ra1     {^u_ctrl\.g_ra1\[(\d+)\]\.u_ra1\.}
-  ra2     {^u_ctrl\.u_ra2\.}
-  rrf     {^u_ctrl\.u_rrf\.}
-  rdist   {^u_ctrl\.u_rdist\.}
-  access  {^u_ctrl\.(?:u_apb|u_csr|g_tap\.u_tap)\.}
-  fuse    {^u_ctrl\.g_fuse\.u_fuse\.}
-  flog    {^u_ctrl\.g_flog\.u_flog\.}
+  collars {^g_collar\[\d+\]\.u_collar/}
+  tbus    {^u_tbus/}
+  sched   {^u_ctrl\.u_sched/}
+  seq     {^u_ctrl\.u_seq/}
+  ra1     {^hmb_unit_ra1_(\d+)/}
+  ra2     {^u_ctrl\.u_ra2/}
+  rrf     {^u_ctrl\.u_rrf/}
+  rdist   {^u_ctrl\.u_rdist/}
+  access  {^u_ctrl\.(?:u_apb|u_csr|g_tap\.u_tap)/}
+  fuse    {^u_ctrl\.g_fuse\.u_fuse/}
+  flog    {^u_ctrl\.g_flog\.u_flog/}
 }
 set unit_flops [dict create]
 foreach flop [all_registers -cells] {
-  set name [get_full_name $flop]
+  set name [string map {\\ ""} [get_full_name $flop]]
   set unit top
   foreach {key pattern} $unit_patterns {
     if { [regexp $pattern $name -> slice] } {
