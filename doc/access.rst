@@ -231,7 +231,9 @@ and column spares 4 to 7 below its ``width``. The ``rows`` and ``width`` of
 RRF_ADDR are registered from the descriptor table every cycle, so the table
 read and the compares sit in separate cycles. RRF_ADDR cannot change during
 the access, and the register holds its size by the check cycle even when
-RRF_ADDR was written in the cycle before RRF_CMD.
+RRF_ADDR was written in the cycle before RRF_CMD. A collar ID at or above
+the build's collar count reads a descriptor of zero size from the table, so
+every write to it that marks a spare valid is refused.
 
 When a spare fails the compare, the write is refused. The check state
 returns to idle without a request, ERROR.CMD is set on the same edge, and the
