@@ -188,7 +188,8 @@ def word_errors(desc, cid, fields, flags, cells, solution):
 
 
 async def repair_pairs(env, program, scenario, faults_of):
-    """REPAIR of every pair at once with one fault map each; returns errors."""
+    """One REPAIR command over every pair, which the scheduler spreads over
+    all slots, with one fault map each; returns errors."""
     failures = []
     await env.clear_faults()
     expected = {}
@@ -252,10 +253,10 @@ def corner_faults(desc, program, cid):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def attribution_pairs(dut):
-    """REPAIR on every pair at once, each memory with a fail on the last read
-    before a direction reversal and a word failing on as many bits as there
-    are spare columns; status, repair register file and SRAM port against
-    the model."""
+    """REPAIR of every pair in one command, each memory with a fail on the
+    last read before a direction reversal and a word failing on as many bits
+    as there are spare columns; status, repair register file and SRAM port
+    against the model."""
     env = await load_powered(dut)
     program = program_of("march_c")
     failures = await repair_pairs(env, program, "corner cases",
