@@ -1002,8 +1002,11 @@ def cover_march(cid, key, variant):
             bins=list(range(7)))
 @CoverPoint("top.memory.command", xf=lambda status, command: command,
             bins=["TEST", "REPAIR"])
+# TEST never analyses, so it reports neither REPAIRED nor IRREPARABLE, and
+# FAIL is a TEST status only (interface 5.1 and 5.4)
 @CoverCross("top.memory.status_x_command",
-            items=["top.memory.status", "top.memory.command"])
+            items=["top.memory.status", "top.memory.command"],
+            ign_bins=[(REPAIRED, "TEST"), (IRREPARABLE, "TEST"), (FAIL, "REPAIR")])
 def cover_status(status, command):
     pass
 

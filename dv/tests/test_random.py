@@ -1,0 +1,1032 @@
+# =============================================================================
+# test_random.py : constrained-random top-level regression
+# =============================================================================
+
+import os
+import random
+import sys
+
+import cocotb
+import pytest
+from cocotb.triggers import ClockCycles
+
+import diag_env
+import fuse_env
+import hmb_env
+import scoreboard
+from fuse_env import FuseEnv, check_port_remap, expected_repair
+from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
+                     IRREPARABLE, NOT_TESTED, OPC, PASS, REG, REPAIRED,
+                     SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
+                     STATUS_NAME, TESTING, Env, compare_ops, expand)
+from hmb_model import fuse as fuse_model
+from hmb_model.diag import (check_stops, compare_log, diag_memories,
+                            predict_logs)
+from hmb_model.fuse import RepairWord, Spare
+from hmb_model.memory import Repair
+from tap_env import Tap
+
+WATCHDOG_US = 40000
+CI_SEEDS = [1, 2, 3, 4]
+CI_STEPS = 9
+SOAK_STEPS = 14
+FULL_DEPTH = 7
+IRQ_DONE = 1
+FUSE_STATUS = fuse_env.FUSE_STATUS
+
+STEP_WEIGHTS = [("TEST", 5), ("REPAIR", 6), ("DIAG", 4), ("LOAD", 2), ("FUSE_PROG", 2),
+                ("FUSE_SENSE", 1), ("RESET", 2), ("IDLE_COMMANDS", 1)]
+REFUSED_OPCODES = [0, 7, 9, 10, 11, 12, 13, 14, 15]
+
+
+class CheckFailed(Exception):
+    pass
+
+
+# =============================================================================
+# Bench
+# =============================================================================
+class Bench:
+    """Model state beside the design: repair register file, collar repairs,
+    fuse array, and a record of the stimulus for a short failing case."""
+
+    def __init__(self, env, fuse, tap, seed):
+        self.env = env
+        self.fuse = fuse
+        self.tap = tap
+        self.seed = seed
+        self.rng = random.Random("random-%d" % seed)
+        self.descs = env.descs
+        self.nc = env.nc
+        self.rrf = {cid: RepairWord() for cid in range(self.nc)}
+        self.loaded = {cid: Repair() for cid in range(self.nc)}
+        self.array = {}
+        self.next = 0
+        self.budget = 0xFFF
+        self.story = []
+        self.errors = []
+        self.error_bits = 0
+
+    # -------------------------------------------------------------------------
+    # Records and failures
+    # -------------------------------------------------------------------------
+    def note(self, text):
+        self.story.append(text)
+        self.env.log.info("seed %d: %s", self.seed, text)
+
+    def fail(self, lines):
+        if lines:
+            self.errors += lines
+            raise CheckFailed()
+
+    def report(self):
+        return "seed %d\nstimulus:\n  %s\nchecks failed:\n  %s" % (
+            self.seed, "\n  ".join(self.story[-12:]), "\n  ".join(self.errors[:20]))
+
+    # -------------------------------------------------------------------------
+    # Register access over APB or the TAP
+    # -------------------------------------------------------------------------
+    def use_tap(self):
+        return self.tap is not None and self.rng.random() < 0.2
+
+    async def write(self, addr, data, tap=False):
+        if tap:
+            await self.tap.write(addr, data)
+        else:
+            await self.env.write(addr, data)
+
+    async def command(self, opcode, busy=False, tap=False):
+        """CMD write; returns its completion cycle (None over the TAP)."""
+        hmb_env.cover_command(opcode, busy)
+        if tap:
+            await self.tap.write(REG["CMD"], opcode)
+            return None
+        return await self.env.command(opcode)
+
+    async def enable(self, collars, tap=False):
+        if not tap:
+            await self.env.enable(collars)
+            return
+        words = [0] * 8
+        for cid in collars:
+            words[cid // 32] |= 1 << (cid % 32)
+        for index, word in enumerate(words[:(self.nc + 31) // 32]):
+            await self.tap.write(REG["ENABLE"] + 4 * index, word)
+
+    async def file_word(self, cid):
+        _, fields, flags = await self.env.rrf_read(cid)
+        return RepairWord.from_registers(fields, flags)
+
+    # -------------------------------------------------------------------------
+    # Step end checks
+    # -------------------------------------------------------------------------
+    async def end_checks(self, label, expect_done=True):
+        env = self.env
+        errors = []
+        if env.sram_errors():
+            errors.append("%s: SRAM model saw %d port protocol errors" % (label, env.sram_errors()))
+        error = await env.read(REG["ERROR"])
+        if error & ERR_TAG or await env.read(REG["CNT_TAGERR"]):
+            errors.append("%s: ERROR %#x CNT_TAGERR %d, a fail was dropped" % (
+                label, error, await env.read(REG["CNT_TAGERR"])))
+        if error & ERR_LOAD:
+            errors.append("%s: ERROR.LOAD set" % label)
+        want = self.error_bits & (ERR_CMD | ERR_WEIGHT | ERR_FUSE)
+        if error & (ERR_CMD | ERR_WEIGHT | ERR_FUSE) != want:
+            errors.append("%s: ERROR %#x, expected CMD/WEIGHT/FUSE bits %#x" % (
+                label, error, want))
+        status = await env.status()
+        if status & (ST_BUSY | ST_LOAD_ERROR) or not status & ST_REPAIR_DONE:
+            errors.append("%s: STATUS %#x at the end" % (label, status))
+        if expect_done and not (await env.read(REG["IRQ"])) & IRQ_DONE:
+            errors.append("%s: IRQ.DONE not set" % label)
+        self.fail(errors)
+        await env.write(REG["ERROR"], 0x1F)
+        await env.write(REG["IRQ"], IRQ_DONE)
+        self.error_bits = 0
+
+    async def remap_checks(self, collars, label):
+        errors = []
+        for cid in sorted(set(collars)):
+            lines = await check_port_remap(self.env, cid, self.loaded[cid],
+                                           rng=random.Random(self.rng.random()))
+            errors += ["%s: %s" % (label, line) for line in lines]
+        self.fail(errors)
+
+    async def file_checks(self, collars, label):
+        errors = []
+        for cid in sorted(set(collars)):
+            word = await self.file_word(cid)
+            if word != self.rrf[cid]:
+                errors.append("%s: collar %d file word %s flags %#x, model %s flags %#x" % (
+                    label, cid, scoreboard.word_text(word), word.flags,
+                    scoreboard.word_text(self.rrf[cid]), self.rrf[cid].flags))
+        self.fail(errors)
+
+    def sample(self, count, exclude=()):
+        pool = [cid for cid in range(self.nc) if cid not in exclude]
+        return self.rng.sample(pool, min(count, len(pool)))
+
+    # -------------------------------------------------------------------------
+    # Repair register file writes and LOAD
+    # -------------------------------------------------------------------------
+    def random_word(self, desc):
+        word = RepairWord()
+        for slot in range(desc.spare_rows):
+            if self.rng.random() < 0.3:
+                word.spares[slot] = Spare(valid=True, fused=self.rng.random() < 0.2,
+                                          addr=self.rng.randrange(desc.rows))
+        for slot in range(desc.spare_cols):
+            if self.rng.random() < 0.3:
+                word.spares[4 + slot] = Spare(valid=True, fused=self.rng.random() < 0.2,
+                                              addr=self.rng.randrange(desc.width))
+        return word
+
+    async def write_word(self, cid, word):
+        await self.env.rrf_write(cid, word.fields, word.flags)
+        self.rrf[cid] = word.copy()
+
+    async def load(self, label, tap=False, abort_at=None):
+        """LOAD of every chain; ABORT has no effect on it."""
+        fuse_mark = self.fuse.mark()
+        await self.command(OPC["LOAD"], tap=tap)
+        if abort_at is not None:
+            await ClockCycles(self.env.dut.clk, abort_at)
+            busy = bool((await self.env.status()) & ST_BUSY)
+            await self.command(OPC["ABORT"], busy=busy)
+            if busy:
+                hmb_env.cover_event("abort_load")
+        await self.env.wait_idle(poll=8)
+        if not self.fuse.done_falls_since(fuse_mark):
+            self.fail(["%s: LOAD did not drop repair_done" % label])
+        for cid in range(self.nc):
+            self.loaded[cid] = expected_repair(self.descs[cid], self.rrf[cid])
+        await self.end_checks(label)
+
+    async def settle_file(self, collars, clear=0.0):
+        """Make the file words of collars free of fresh flags, clear some of
+        them, and load where a collar's repair differs from the file."""
+        changed = []
+        for cid in collars:
+            word = self.rrf[cid]
+            if self.rng.random() < clear:
+                word = RepairWord()
+            elif word.flags:
+                word = scoreboard.clear_fresh(word)
+            if word != self.rrf[cid]:
+                await self.write_word(cid, word)
+        for cid in collars:
+            if expected_repair(self.descs[cid], self.rrf[cid]) != self.loaded[cid]:
+                changed.append(cid)
+        if changed:
+            self.note("LOAD before the command for collars %s" % changed)
+            await self.load("LOAD before the command")
+            await self.remap_checks(changed, "after LOAD")
+
+    # -------------------------------------------------------------------------
+    # Stimulus choices
+    # -------------------------------------------------------------------------
+    def pick_collars(self, most, exclude=()):
+        pool = [cid for cid in range(self.nc) if cid != FULL_DEPTH and cid not in exclude]
+        return sorted(self.rng.sample(pool, self.rng.randint(1, min(most, len(pool)))))
+
+    def pick_program(self, collars, noisy=None):
+        while True:
+            if noisy is None and self.rng.random() < 0.45:
+                key, program = scoreboard.table_program(self.rng)
+                hmb_env.cover_march(collars[0], key, "plain")
+            else:
+                key = "random"
+                chance = noisy if noisy is not None else (0.1 if self.rng.random() < 0.15 else 0)
+                program = scoreboard.random_program(self.rng, chance)
+            if scoreboard.short_enough(program, [self.descs[cid] for cid in collars]):
+                return key, program
+
+    async def pick_budget(self, collars):
+        if self.rng.random() < 0.7:
+            budget = 0xFFF
+        else:
+            weights = sorted(self.descs[cid].weight for cid in collars)
+            budget = self.rng.randint(max(1, weights[0] - 2), sum(weights) + 4)
+        if budget != self.budget:
+            await self.env.write(REG["BUDGET"], budget)
+            self.budget = budget
+        return budget
+
+    async def load_faults(self, faults):
+        await self.env.clear_faults()
+        for cid, items in sorted(faults.items()):
+            if items:
+                await self.env.load_faults(cid, items)
+            for item in items:
+                hmb_env.cover_fault(item.kind, item.space)
+
+    def faults_text(self, faults):
+        parts = []
+        for cid, items in sorted(faults.items()):
+            text = " ".join("%s%s@%d.%d%s" % (
+                item.kind, "" if item.space == "MAIN" else "/" + item.space,
+                item.index, item.bit,
+                ">%d" % item.target if item.kind == "AF_MAP" else
+                ("<%d.%d" % (item.aggressor_index, item.aggressor_bit)
+                 if item.kind.startswith("CF") else "")) for item in items)
+            parts.append("c%d[%s]" % (cid, text))
+        return " ".join(parts)
+
+    async def disturb(self, duration, allow_real):
+        """Commands while busy at a random cycle: refused with ERROR.CMD."""
+        if self.rng.random() < 0.5 or duration < 60:
+            return 0
+        wait = self.rng.randint(4, max(5, duration // 3))
+        await ClockCycles(self.env.dut.clk, wait)
+        if not (await self.env.status()) & ST_BUSY:
+            return wait
+        opcodes = REFUSED_OPCODES + ([1, 2, 3, 4, 5, 6] if allow_real else [])
+        opcode = self.rng.choice(opcodes)
+        await self.command(opcode, busy=True)
+        self.error_bits |= ERR_CMD
+        hmb_env.cover_event("cmd_while_busy")
+        self.note("  CMD %d while busy after %d cycles, refused" % (opcode, wait))
+        return wait
+
+
+# =============================================================================
+# TEST and REPAIR
+# =============================================================================
+async def march_step(bench, opcode):
+    env = bench.env
+    rng = bench.rng
+    name = "TEST" if opcode == OPC["TEST"] else "REPAIR"
+    collars = bench.pick_collars(8)
+    if name == "REPAIR":
+        await bench.settle_file(collars, clear=0.3)
+    key, program = bench.pick_program(collars)
+    budget = await bench.pick_budget(collars)
+    abort_stop = int(rng.random() < 0.2)
+    await env.write(REG["CTRL"], abort_stop)
+
+    # faults and model outcome
+    faults, models = {}, {}
+    for cid in collars:
+        desc = env.descs[cid]
+        items = scoreboard.random_faults(rng, desc, extras=rng.randint(0, 3))
+        while True:
+            if name == "TEST":
+                items = scoreboard.settle_faults(desc, program, items, [bench.loaded[cid]])
+                model = None
+                break
+            model = scoreboard.RepairOutcomes(desc, program, items, bench.rrf[cid])
+            unsettled = [leaf for leaf in model.leaves
+                         if scoreboard.fails_signature(desc, program, items, leaf.repairs) is None]
+            if not unsettled:
+                break
+            movable = [item for item in items if item.kind not in ("SA0", "SA1")]
+            if not movable:
+                break
+            items.remove(movable[-1])
+        faults[cid] = items
+        models[cid] = model
+    await bench.load_faults(faults)
+    await env.load_program(program)
+    bench.note("%s collars %s budget %d ABORT_STOP %d program %s %s faults %s" % (
+        name, collars, budget, abort_stop, key, scoreboard.notation(program),
+        bench.faults_text(faults)))
+
+    plans = {cid: expand(program, env.descs[cid]) for cid in collars}
+    run = [cid for cid in collars if env.descs[cid].weight <= budget]
+    duration = max([len(plans[cid]) for cid in run] or [0])
+    tap = bench.use_tap()
+    await bench.enable(collars, tap=tap)
+    env.clear_ops()
+    env.monitor_on = True
+    fuse_mark = bench.fuse.mark()
+    await bench.command(opcode, tap=tap)
+    waited = await bench.disturb(duration, allow_real=duration > 300)
+    action = rng.choices(["none", "abort", "reset"], [7, 2, 1])[0]
+    if action != "none":
+        delay = rng.randint(1, max(2, int(duration * (2.5 if name == "REPAIR" else 1.1))))
+        await ClockCycles(env.dut.clk, max(1, delay - waited))
+        if action == "reset":
+            env.monitor_on = False
+            bench.note("  reset %d cycles after the command" % delay)
+            hmb_env.cover_event("reset_march")
+            await reset_and_check(bench, "reset during %s" % name)
+            return
+        for state in await env.all_status():
+            if state == TESTING:
+                hmb_env.cover_status(state, name)
+        busy = bool((await env.status()) & ST_BUSY)
+        await bench.command(OPC["ABORT"], busy=busy)
+        bench.note("  ABORT %d cycles after the command (%s)" % (
+            delay, "busy" if busy else "idle"))
+        if busy:
+            hmb_env.cover_event("abort_march")
+        aborted = busy
+    else:
+        aborted = False
+    await env.wait_idle(poll=8)
+    env.monitor_on = False
+    if tap:
+        bench.note("  command and ENABLE written over the TAP")
+    if len(run) < len(collars):
+        hmb_env.cover_event("weight_skip")
+
+    errors = []
+    label = "%s" % name
+    states = await env.all_status()
+    for cid in range(env.nc):
+        if cid not in collars and states[cid] != NOT_TESTED:
+            errors.append("%s: collar %d not enabled, status %s" % (
+                label, cid, STATUS_NAME[states[cid]] if states[cid] < 7 else states[cid]))
+        if cid not in collars and env.ops[cid]:
+            errors.append("%s: collar %d not enabled, %d OPs" % (label, cid, len(env.ops[cid])))
+    if len(run) < len(collars):
+        bench.error_bits |= ERR_WEIGHT
+
+    firsts, marches = {}, []
+    for cid in collars:
+        desc = env.descs[cid]
+        got = states[cid]
+        hmb_env.cover_status(got, name)
+        ops = env.ops[cid]
+        plan = plans[cid]
+        if ops:
+            firsts[cid] = ops[0].cycle
+        if desc.weight > budget:
+            if got not in (SKIPPED, NOT_TESTED) or (got == NOT_TESTED and not aborted) or ops:
+                errors.append("%s: collar %d weight %d above BUDGET %d, status %s, %d OPs" % (
+                    label, cid, desc.weight, budget, STATUS_NAME[got] if got < 7 else got,
+                    len(ops)))
+            continue
+        chunks = scoreboard.split_marches(ops, len(plan))
+        for chunk in chunks:
+            marches.append((cid, chunk[0].cycle, chunk[-1].cycle))
+        if name == "TEST":
+            fails = scoreboard.filled_memory(desc, faults[cid], "zero").run(
+                program, bench.loaded[cid], ops=plan)
+            want = FAIL if fails else PASS
+            if got != want and not (aborted and got == NOT_TESTED):
+                errors.append("%s: collar %d status %s, model %s (%d fails: %s)" % (
+                    label, cid, STATUS_NAME[got] if got < 7 else got, STATUS_NAME[want],
+                    len(fails), scoreboard.fails_text(fails)))
+            partial = aborted or (abort_stop and want == FAIL)
+            if got == want and want == PASS and len(ops) != len(plan):
+                errors.append("%s: collar %d PASS after %d of %d OPs" % (
+                    label, cid, len(ops), len(plan)))
+            errors += scoreboard.march_errors(env, cid, chunks[:1], [bench.loaded[cid]], plan,
+                                              partial, label)
+            if len(chunks) > 1:
+                errors.append("%s: collar %d ran more than one march" % (label, cid))
+            continue
+
+        # REPAIR
+        word = await bench.file_word(cid)
+        model = models[cid]
+        status_name = STATUS_NAME[got] if got < 7 else str(got)
+        if aborted and got == NOT_TESTED:
+            if word != bench.rrf[cid]:
+                errors.append("%s: collar %d NOT_TESTED after ABORT with word %s, before %s" % (
+                    label, cid, scoreboard.word_text(word), scoreboard.word_text(bench.rrf[cid])))
+            # the retest repairs are unknown once the spares are dropped,
+            # so any leaf whose marches the port shows will do
+            for leaf in model.leaves:
+                if not scoreboard.march_errors(env, cid, chunks, leaf.repairs, plan, True,
+                                               label):
+                    break
+            else:
+                if len(chunks) > 1 and not model.spare_faults:
+                    chunks = chunks[:1]
+                errors += scoreboard.march_errors(env, cid, chunks, model.leaves[0].repairs,
+                                                  plan, True, label)
+            continue
+        leaves = model.matching(status_name, word)
+        if got == REPAIRED:
+            retest = scoreboard.filled_memory(desc, faults[cid], "zero").run(
+                program, word.repair(desc), ops=plan)
+            if retest:
+                errors.append("%s: collar %d REPAIRED with %s, model retest fails: %s" % (
+                    label, cid, scoreboard.word_text(word), scoreboard.fails_text(retest)))
+            added = [slot for slot in range(8) if word.spares[slot].valid and
+                     not bench.rrf[cid].spares[slot].valid]
+            hmb_env.cover_repair(len([s for s in added if s < 4]),
+                                 len([s for s in added if s >= 4]))
+        if not leaves:
+            if model.complete or status_name not in model.statuses():
+                errors.append("%s: collar %d %s with %s flags %#x, model allows %s" % (
+                    label, cid, status_name, scoreboard.word_text(word), word.flags,
+                    "; ".join(sorted({"%s %s" % (leaf.status, scoreboard.word_text(leaf.word))
+                                      for leaf in model.leaves})[:6])))
+            bench.rrf[cid] = word
+            continue
+        partial = aborted or (abort_stop and got == IRREPARABLE)
+        found = None
+        for leaf in leaves:
+            repairs = model.repairs_for(leaf, word)
+            if not scoreboard.march_errors(env, cid, chunks, repairs, plan, partial, label):
+                found = leaf
+                break
+        if found is None:
+            errors += scoreboard.march_errors(env, cid, chunks,
+                                              model.repairs_for(leaves[0], word), plan,
+                                              partial, label)
+        elif not aborted and not partial and len(chunks) != len(found.repairs):
+            errors.append("%s: collar %d ran %d marches, model %d" % (
+                label, cid, len(chunks), len(found.repairs)))
+        bench.rrf[cid] = word
+
+    # counters, order and budget
+    counts = [sum(1 for cid in collars if states[cid] == code)
+              for code in (PASS, FAIL, REPAIRED, IRREPARABLE)]
+    got_counts = [await env.read(REG[reg]) for reg in ("CNT_PASS", "CNT_FAIL", "CNT_REPAIR",
+                                                       "CNT_IRREP")]
+    if counts != got_counts:
+        errors.append("%s: counters %s, statuses give %s" % (label, got_counts, counts))
+    errors += ["%s: %s" % (label, line) for line in scoreboard.order_errors(
+        env.descs, {cid: firsts[cid] for cid in firsts})]
+    errors += ["%s: %s" % (label, line) for line in scoreboard.schedule_errors(
+        env.descs, marches, budget, env.build["slots"])]
+    if name == "TEST":
+        for cid in collars:
+            word = await bench.file_word(cid)
+            if word != bench.rrf[cid]:
+                errors.append("%s: TEST changed the file word of collar %d" % (label, cid))
+    bench.fail(errors)
+
+    # reload after a repair round
+    if bench.fuse.done_falls_since(fuse_mark):
+        for cid in range(env.nc):
+            bench.loaded[cid] = expected_repair(env.descs[cid], bench.rrf[cid])
+    elif name == "REPAIR" and any(states[cid] == REPAIRED for cid in collars):
+        bench.fail(["%s: a memory is REPAIRED but no chain load followed" % label])
+    await bench.file_checks(collars, label)
+    await bench.remap_checks([cid for cid in collars if states[cid] in (REPAIRED, NOT_TESTED)] +
+                             bench.sample(1), "%s remap" % label)
+    await bench.end_checks(label)
+
+
+# =============================================================================
+# DIAG
+# =============================================================================
+async def diag_step(bench):
+    env = bench.env
+    rng = bench.rng
+    collars = bench.pick_collars(4)
+    for cid in collars:
+        if bench.loaded[cid].rows or bench.loaded[cid].cols:
+            await bench.write_word(cid, RepairWord())
+    await bench.settle_file(collars)
+    stop_n = rng.choice([0, 1, 2, rng.randint(3, 15), rng.randint(16, 96),
+                         rng.randint(97, 255)])
+    noisy = 0.3 if stop_n > 15 else None
+    key, program = bench.pick_program(collars, noisy=noisy)
+    budget = await bench.pick_budget(collars)
+    faults = {}
+    for cid in collars:
+        desc = env.descs[cid]
+        faults[cid] = scoreboard.settle_faults(
+            desc, program, scoreboard.random_faults(rng, desc, extras=rng.randint(0, 2)),
+            [Repair()])
+    runs, skipped = diag_memories(env.descs, collars, program, faults, budget)
+    await bench.load_faults(faults)
+    abort_at_stop = rng.random() < 0.15
+    abort_running = not abort_at_stop and rng.random() < 0.15
+    bench.note("DIAG collars %s budget %d STOP_N %d program %s %s faults %s%s" % (
+        collars, budget, stop_n, key, scoreboard.notation(program), bench.faults_text(faults),
+        " abort at a stop" if abort_at_stop else (" abort while running" if abort_running
+                                                  else "")))
+    if skipped:
+        bench.error_bits |= ERR_WEIGHT
+    await env.write(REG["CTRL"], 0)
+
+    async def on_stop(env, outcome, stop):
+        if abort_at_stop:
+            diag_env.cover_diag_event("abort_while_stopped")
+            return "abort"
+        if rng.random() < 0.2:
+            await bench.command(rng.choice(REFUSED_OPCODES[2:] + [1, 2, 3, 4]), busy=True)
+            bench.error_bits |= ERR_CMD
+        return "resume"
+
+    async def after_start(env, outcome):
+        if not abort_running:
+            return
+        total = sum(len(run.plan) for run in runs) or 1
+        await ClockCycles(env.dut.clk, rng.randint(1, total))
+        if (await env.status()) & ST_BUSY:
+            await bench.command(OPC["ABORT"], busy=True)
+            outcome.aborted = True
+            diag_env.cover_diag_event("abort_while_running")
+
+    outcome = await diag_env.run_diag(env, collars, program, stop_n, on_stop=on_stop,
+                                      after_start=after_start)
+    if outcome.aborted:
+        errors = await diag_abort_errors(env, runs, skipped, stop_n, outcome)
+    else:
+        errors = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+    bench.fail(["DIAG: %s" % line for line in errors])
+    await bench.file_checks(collars, "DIAG")
+    await bench.end_checks("DIAG")
+
+
+async def diag_abort_errors(env, runs, skipped, stop_n, outcome):
+    """After ABORT in DIAG: the running memory has issued a prefix of its plan
+    and is NOT_TESTED, the log holds every fail of the reads issued since
+    the last clear, and later memories did not run."""
+    errors = list(outcome.errors)
+    order = [run.collar for run in runs]
+    ran = [run for run in runs if outcome.ops[run.collar]]
+    last = ran[-1] if ran else None
+    stops = [(stop.collar, stop.resume) for stop in outcome.stops]
+    if last is not None:
+        issued = len(outcome.ops[last.collar])
+        cut = [(collar, resume) for collar, resume in stops]
+        if not outcome.stops or outcome.stops[-1].action != "abort":
+            cut.append((last.collar, issued))
+        if outcome.stops and outcome.stops[-1].action == "abort":
+            errors += check_stops(runs[:order.index(last.collar) + 1], stop_n, stops)
+        images = predict_logs(runs[:order.index(last.collar) + 1], cut)
+        errors += compare_log("log after ABORT", images[len(cut) - 1], outcome.final.entries,
+                              outcome.final.dropped)
+    states = await env.all_status()
+    for run in runs:
+        ops = outcome.ops[run.collar]
+        resumes = {stop.resume for stop in outcome.stops if stop.collar == run.collar}
+        if len(ops) > len(run.plan):
+            errors.append("collar %d: %d OPs, plan %d" % (run.collar, len(ops), len(run.plan)))
+        errors += diag_env.check_port(env, _Prefix(run, len(ops)), resumes, ops)
+        want = FAIL if run.fails else PASS
+        if run is last or run.collar > (last.collar if last else -1):
+            allowed = (NOT_TESTED, want) if run is last and len(ops) == len(run.plan) \
+                else (NOT_TESTED,)
+        else:
+            allowed = (want,)
+        if states[run.collar] not in allowed:
+            errors.append("collar %d status %s after ABORT, expected %s" % (
+                run.collar, states[run.collar], "/".join(STATUS_NAME[s] for s in allowed)))
+    for cid in skipped:
+        if states[cid] not in (SKIPPED, NOT_TESTED):
+            errors.append("collar %d over the budget, status %d" % (cid, states[cid]))
+    return errors
+
+
+class _Prefix:
+    """A diagnosis memory run cut to the OPs issued before ABORT."""
+
+    def __init__(self, run, count):
+        self.collar = run.collar
+        self.desc = run.desc
+        self.plan = run.plan[:count]
+
+
+# =============================================================================
+# LOAD, fuses and resets
+# =============================================================================
+async def load_step(bench):
+    env = bench.env
+    rng = bench.rng
+    collars = bench.sample(rng.randint(1, 3))
+    for cid in collars:
+        await bench.write_word(cid, bench.random_word(env.descs[cid]))
+    await bench.file_checks(collars, "RRF writes")
+    tap = bench.use_tap()
+    abort_at = rng.randint(1, 200) if rng.random() < 0.3 else None
+    bench.note("LOAD after writing collars %s%s%s" % (
+        ", ".join("%d %s" % (cid, scoreboard.word_text(bench.rrf[cid])) for cid in collars),
+        " over the TAP" if tap else "", " ABORT after %d" % abort_at if abort_at else ""))
+    await bench.load("LOAD", tap=tap, abort_at=abort_at)
+    await bench.remap_checks(collars + bench.sample(1), "LOAD remap")
+
+
+async def fuse_prog_step(bench):
+    env = bench.env
+    rng = bench.rng
+    fuse = bench.fuse
+    before = {cid: word.copy() for cid, word in bench.rrf.items()}
+    nxt, _ = await fuse.status()
+    if nxt != bench.next:
+        bench.fail(["FUSE_STATUS.NEXT %d, model %d" % (nxt, bench.next)])
+    full = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records)
+    abort = rng.random() < 0.3 and len(full.written) > 0
+    bench.note("FUSE_PROG with %d records to write at %d%s" % (
+        len(full.written), nxt, " and ABORT" if abort else ""))
+    mark = fuse.mark()
+    await bench.command(OPC["FUSE_PROG"])
+    if abort:
+        await ClockCycles(env.dut.clk, rng.randint(1, 40 * 16 * max(1, len(full.written))))
+        busy = bool((await env.status()) & ST_BUSY)
+        await bench.command(OPC["ABORT"], busy=busy)
+        if busy:
+            fuse_env.cover_event("abort_prog")
+    await env.wait_idle(poll=8)
+    pulses = fuse.pulses_since(mark)
+    records = sorted({pulse.index for pulse in pulses})
+    result = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records,
+                                abort_after=len(records))
+    errors = fuse_env.program_errors(result, pulses, fuse.senses_since(mark))
+    got_array = await fuse.array()
+    want_array = {k: v for k, v in result.array.items() if v}
+    if got_array != want_array:
+        errors.append("array differs from the model at %s" % sorted(
+            k for k in set(got_array) | set(want_array) if got_array.get(k) != want_array.get(k)))
+    if fuse.done_falls_since(mark):
+        errors.append("FUSE_PROG loaded the chains")
+    bench.fail(["FUSE_PROG: %s" % line for line in errors])
+    bench.array = dict(result.array)
+    bench.next = result.next
+    bench.rrf = {cid: word.copy() for cid, word in result.words.items()}
+    if result.error:
+        bench.error_bits |= ERR_FUSE
+    await bench.file_checks(bench.sample(4) + [cid for cid in range(env.nc)
+                                               if before[cid] != bench.rrf[cid]][:6],
+                            "FUSE_PROG")
+    got_next, _ = await fuse.status()
+    bench.fail([] if got_next == bench.next else
+               ["FUSE_PROG: NEXT %d, model %d" % (got_next, bench.next)])
+    if result.written:
+        fuse_env.cover_event("prog_append")
+    await bench.end_checks("FUSE_PROG")
+    if rng.random() < 0.6:
+        bench.note("power-on after FUSE_PROG")
+        await reset_and_check(bench, "power-on after FUSE_PROG")
+
+
+async def fuse_sense_step(bench):
+    env = bench.env
+    fuse = bench.fuse
+    model = fuse_model.sense(bench.array, env.descs, words=bench.rrf, records=fuse.records)
+    abort = bench.rng.random() < 0.3
+    bench.note("FUSE_SENSE on %d records%s" % (model.next, " and ABORT" if abort else ""))
+    mark = fuse.mark()
+    await bench.command(OPC["FUSE_SENSE"])
+    if abort:
+        await ClockCycles(env.dut.clk, bench.rng.randint(1, 3 * max(1, model.next)))
+        busy = bool((await env.status()) & ST_BUSY)
+        await bench.command(OPC["ABORT"], busy=busy)
+        if busy:
+            fuse_env.cover_event("abort_sense")
+    await env.wait_idle(poll=8)
+    if not fuse.done_falls_since(mark):
+        bench.fail(["FUSE_SENSE did not reload the chains"])
+    bench.rrf = {cid: word.copy() for cid, word in model.words.items()}
+    for cid in range(env.nc):
+        bench.loaded[cid] = expected_repair(env.descs[cid], bench.rrf[cid])
+    if model.bad:
+        bench.error_bits |= ERR_FUSE
+    nxt, bad = await fuse.status()
+    fuse_env.cover_bad(bad)
+    bench.fail([] if (nxt, bad) == (model.next, model.bad) else
+               ["FUSE_SENSE: FUSE_STATUS NEXT %d BAD %d, model %d %d" % (
+                   nxt, bad, model.next, model.bad)])
+    await bench.file_checks(range(env.nc), "FUSE_SENSE")
+    await bench.remap_checks(bench.sample(3), "FUSE_SENSE remap")
+    await bench.end_checks("FUSE_SENSE")
+
+
+async def reset_and_check(bench, label, cycles=None, intended=None):
+    """clk reset with an APB access in the first cycle after it, then the
+    power-on sense, merge and load from the fused image. intended holds the
+    records of a FUSE_PROG that the reset may cut."""
+    env = bench.env
+    fuse = bench.fuse
+    cycles = cycles or bench.rng.randint(3, 8)
+    first = bench.rng.choice([REG["STATUS"], REG["ID"], REG["CONFIG"], REG["ERROR"]])
+    await env.reset(cycles, first_addr=first)
+    await env.power_on(limit=60000)
+    bench.budget = 0xFFF
+
+    # a program pulse cut by the reset leaves a record with missing ones
+    got_array = await fuse.array()
+    errors = []
+    intended = intended or {}
+    changed = [index for index in sorted(set(got_array) | set(bench.array))
+               if got_array.get(index, 0) != bench.array.get(index, 0)]
+    for number, index in enumerate(changed):
+        old, new = bench.array.get(index, 0), got_array.get(index, 0)
+        want = intended.get(index)
+        if index < bench.next or want is None or old or new & ~want:
+            errors.append("%s: fuse record %d changed from %08x to %08x" % (
+                label, index, old, new))
+        elif number < len(changed) - 1 and new != want:
+            errors.append("%s: fuse record %d is %08x, model %08x, before the cut one" % (
+                label, index, new, want))
+        elif new != want:
+            fuse_env.cover_event("reset_prog")
+    bench.array = got_array
+    model = fuse_model.sense(bench.array, env.descs, records=fuse.records)
+    bench.next = model.next
+    bench.rrf = {cid: word.copy() for cid, word in model.words.items()}
+    for cid in range(env.nc):
+        bench.loaded[cid] = expected_repair(env.descs[cid], bench.rrf[cid])
+    nxt, bad = await fuse.status()
+    fuse_env.cover_bad(bad)
+    if (nxt, bad) != (model.next, model.bad):
+        errors.append("%s: FUSE_STATUS NEXT %d BAD %d, model %d %d" % (
+            label, nxt, bad, model.next, model.bad))
+    states = await env.all_status()
+    if any(states):
+        errors.append("%s: memory status %s after reset" % (label, states))
+    for reg in ("CNT_PASS", "CNT_FAIL", "CNT_REPAIR", "CNT_IRREP", "CNT_TAGERR", "CTRL"):
+        value = await env.read(REG[reg])
+        if value:
+            errors.append("%s: %s %#x after reset" % (label, reg, value))
+    if await env.read(REG["BUDGET"]) != 0xFFF:
+        errors.append("%s: BUDGET not reset" % label)
+    bench.fail(errors)
+    bench.error_bits = ERR_FUSE if model.bad else 0
+    await bench.file_checks(range(env.nc), label)
+    await bench.remap_checks(bench.sample(4, exclude=(FULL_DEPTH,)), "%s remap" % label)
+    await bench.end_checks(label, expect_done=False)
+
+
+async def reset_step(bench):
+    """A reset at a random cycle of a LOAD, FUSE_PROG or FUSE_SENSE, or while idle."""
+    env = bench.env
+    rng = bench.rng
+    kind = rng.choice(["LOAD", "FUSE_PROG", "FUSE_SENSE", "idle"])
+    delay = rng.randint(1, 300 if kind != "FUSE_PROG" else 2500)
+    bench.note("reset %d cycles into %s" % (delay, kind))
+    intended = None
+    if kind == "FUSE_PROG":
+        nxt, _ = await bench.fuse.status()
+        intended = dict(fuse_model.program(bench.rrf, bench.array, nxt, env.descs,
+                                           records=bench.fuse.records).written)
+    if kind != "idle":
+        await bench.command(OPC[kind])
+    await ClockCycles(env.dut.clk, delay)
+    if kind == "LOAD" and (await env.status()) & ST_BUSY:
+        hmb_env.cover_event("reset_load")
+    await reset_and_check(bench, "reset during %s" % kind, intended=intended)
+
+
+async def idle_commands_step(bench):
+    env = bench.env
+    opcodes = bench.rng.sample(REFUSED_OPCODES + [OPC["ABORT"]], 4)
+    bench.note("idle commands %s" % opcodes)
+    for opcode in opcodes:
+        tap = bench.use_tap()
+        await bench.command(opcode, tap=tap)
+        if opcode != OPC["ABORT"]:
+            bench.error_bits |= ERR_CMD
+    await ClockCycles(env.dut.clk, 4)
+    status = await env.status()
+    bench.fail([] if not status & ST_BUSY else ["idle commands left BUSY set"])
+    await bench.end_checks("idle commands", expect_done=False)
+
+
+async def command_sweep(bench):
+    """Every opcode but ABORT while a March C runs on the 1K-word memory,
+    each refused with ERROR.CMD and leaving the march untouched, then every
+    refused opcode and ABORT while idle."""
+    env = bench.env
+    cid = 6
+    desc = env.descs[cid]
+    program = hmb_env.program_of("march_c")
+    opcodes = [op for op in range(16) if op != OPC["ABORT"]]
+    bench.rng.shuffle(opcodes)
+    bench.note("TEST of collar %d with opcodes %s while busy" % (cid, opcodes))
+    await env.clear_faults()
+    await env.write(REG["CTRL"], 0)
+    await env.load_program(program)
+    await env.enable([cid])
+    env.clear_ops()
+    env.monitor_on = True
+    await bench.command(OPC["TEST"])
+    hmb_env.cover_march(cid, "march_c", "plain")
+    await ClockCycles(env.dut.clk, bench.rng.randint(1, 200))
+    hmb_env.cover_status(await env.mem_status(cid), "TEST")
+    for opcode in opcodes:
+        await bench.command(opcode, busy=True)
+    hmb_env.cover_event("cmd_while_busy")
+    await env.wait_idle(poll=8)
+    env.monitor_on = False
+    errors = compare_ops(cid, desc, expand(program, desc), env.ops[cid], env.dw,
+                         bench.loaded[cid])
+    state = await env.mem_status(cid)
+    hmb_env.cover_status(state, "TEST")
+    if state != PASS:
+        errors.append("collar %d status %d after the sweep" % (cid, state))
+    bench.error_bits |= ERR_CMD
+    bench.fail(["command sweep: %s" % line for line in errors])
+    await bench.end_checks("command sweep")
+    for opcode in REFUSED_OPCODES + [OPC["ABORT"]]:
+        await bench.command(opcode)
+    bench.error_bits |= ERR_CMD
+    await bench.end_checks("idle sweep", expect_done=False)
+
+
+# =============================================================================
+# Sequence
+# =============================================================================
+def start_array(rng, descs, bad):
+    """Fuse image at the first power-on: valid records and bad ones."""
+    items = fuse_env.random_records(descs, rng.randint(bad, 10), rng)
+    for index in rng.sample(sorted(items), bad):
+        word = items[index]
+        ones = [bit for bit in range(6, 31) if word >> bit & 1]
+        choice = rng.randrange(3)
+        if choice == 0 and ones:
+            items[index] = word & ~(1 << rng.choice(ones))
+        elif choice == 1:
+            items[index] = (word & ~0x1F) | ((word + 1) & 0x1F)
+        else:
+            items[index] = word & ~(1 << 31)
+        assert fuse_model.classify(items[index], descs) == "bad"
+    return items
+
+
+async def random_run(dut, seed, steps):
+    env = Env(dut)
+    dut.efuse_preload_stuck.value = 0
+    dut.efuse_peek_addr.value = 0
+    fuse = FuseEnv(env)
+    await env.start(seed=seed)
+    await env.power_on(limit=60000)
+    tap = await Tap(dut).start()
+    bench = Bench(env, fuse, tap, seed)
+    hmb_env.cover_event("reset_power_on")
+    try:
+        items = start_array(bench.rng, env.descs, seed % 4)
+        bench.note("power-on with fuse records %s" % {k: "%08x" % v for k, v in items.items()})
+        await fuse.reset_with(items)
+        bench.array = dict(items)
+        bench.next = len(items)
+        await env.power_on(limit=60000)
+        await reset_and_check(bench, "first power-on")
+        await command_sweep(bench)
+        kinds, weights = zip(*STEP_WEIGHTS)
+        for number in range(steps):
+            kind = bench.rng.choices(kinds, weights)[0]
+            if kind in ("TEST", "REPAIR"):
+                await march_step(bench, OPC[kind])
+            elif kind == "DIAG":
+                await diag_step(bench)
+            elif kind == "LOAD":
+                await load_step(bench)
+            elif kind == "FUSE_PROG":
+                await fuse_prog_step(bench)
+            elif kind == "FUSE_SENSE":
+                await fuse_sense_step(bench)
+            elif kind == "RESET":
+                await reset_step(bench)
+            else:
+                await idle_commands_step(bench)
+        assert not tap.violations, "TAP monitor:\n" + "\n".join(tap.violations)
+        assert int(dut.efuse_errors.value) == 0, "eFuse model saw a protocol error"
+    except CheckFailed:
+        raise AssertionError(bench.report()) from None
+    finally:
+        env.log.info("seed %d: %d steps run", seed, len(bench.story))
+        hmb_env.export_coverage(bench_name(seed))
+
+
+def bench_name(seed):
+    return "seed_%d" % seed
+
+
+def seeded_test(seed):
+    async def body(dut):
+        await random_run(dut, seed, CI_STEPS)
+    body.__name__ = bench_name(seed)
+    body.__qualname__ = body.__name__
+    body.__doc__ = "Random command sequence on seed %d." % seed
+    return cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")(body)
+
+
+seed_1 = seeded_test(1)
+seed_2 = seeded_test(2)
+seed_3 = seeded_test(3)
+seed_4 = seeded_test(4)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def soak(dut):
+    """Random command sequence on the seed given by HMB_RANDOM_SEED."""
+    seed = int(os.environ.get("HMB_RANDOM_SEED", "0"))
+    assert seed, "HMB_RANDOM_SEED not set"
+    await random_run(dut, seed, SOAK_STEPS)
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def rrf_write_beyond_memory(dut):
+    """RRF_CMD writes whose spare names the row or IO just beyond its memory
+    are refused with ERROR.CMD and leave the word unchanged, and the same
+    spares just inside are stored."""
+    env = Env(dut)
+    await env.start()
+    await env.power_on()
+    errors = []
+    for cid in range(env.nc):
+        desc = env.descs[cid]
+        slots = list(range(desc.spare_rows)) + [4 + j for j in range(desc.spare_cols)]
+        for slot in (slots[0], slots[-1]):
+            limit = desc.rows if slot < 4 else desc.width
+            before = (await env.rrf_read(cid))[1]
+            for addr, refused in ((limit, True), (limit - 1, False)):
+                fields = [0] * 8
+                fields[slot] = 1 << 15 | addr
+                await env.write(REG["ERROR"], 0x1F)
+                await env.rrf_write(cid, fields)
+                after = (await env.rrf_read(cid))[1]
+                error = await env.read(REG["ERROR"])
+                want = before if refused else fields
+                if after != want or bool(error & ERR_CMD) != refused:
+                    errors.append("collar %d spare %d address %d: word %s ERROR %#x, "
+                                  "expected %s and ERROR.CMD %d" % (
+                                      cid, slot, addr, ["%04x" % f for f in after], error,
+                                      ["%04x" % f for f in want], refused))
+                before = after
+        await env.rrf_write(cid, [0] * 8)
+    assert not errors, "\n".join(errors[:20])
+    await env.run("LOAD", [])
+    assert not env.sram_errors()
+    hmb_env.export_coverage("rrf_write_beyond_memory")
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+TESTS = [bench_name(seed) for seed in CI_SEEDS] + ["rrf_write_beyond_memory"]
+SOURCES = hmb_env.TOP_SOURCES
+FILE_LISTS = hmb_env.TOP_FILE_LISTS
+
+
+@pytest.fixture(scope="module")
+def results(request):
+    return hmb_env.top_results(request, __name__)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_random(results, testcase):
+    hmb_env.check_top_case(results, testcase)
+
+
+def soak_main(first, count):
+    """Seeds first to first + count - 1 in parallel simulators; prints one
+    line per seed and returns the number of failing seeds."""
+    import concurrent.futures
+
+    hmb_env.share_job_server()
+    hmb_env.sim_build(hmb_env.TOP_NAME, "hmb_tb_top", SOURCES, FILE_LISTS)
+    seeds = list(range(first, first + count))
+
+    def one(seed):
+        label = "soak_%d" % seed
+        result = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", "test_random", "soak",
+                                 seed=seed, label=label,
+                                 extra_env={"HMB_RANDOM_SEED": str(seed)})
+        return seed, result, hmb_env.sim_log(hmb_env.TOP_NAME, label)
+
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=hmb_env.JOBS) as pool:
+        for seed, (total, fails), log in pool.map(one, seeds):
+            verdict = "passed" if total == 1 and not fails else "FAILED"
+            print("SOAK seed=%d %s" % (seed, verdict), flush=True)
+            if verdict == "FAILED":
+                failed += 1
+                print(hmb_env.failure_text(log), flush=True)
+    print("SOAK seeds=%d failed=%d" % (len(seeds), failed))
+    return failed
+
+
+if __name__ == "__main__":
+    sys.exit(1 if soak_main(int(sys.argv[1]), int(sys.argv[2])) else 0)

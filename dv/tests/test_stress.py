@@ -1,0 +1,276 @@
+# =============================================================================
+# test_stress.py : full-rate fail stress of RA1, RA2 and the fail log
+# =============================================================================
+
+import cocotb
+import pytest
+
+import diag_env
+import hmb_env
+import scoreboard
+from fuse_env import FuseEnv
+from hmb_env import ERR_TAG, REG, ST_BUSY, STATUS_NAME, TESTING, Env, expand
+from hmb_model.diag import diag_memories
+from hmb_model.fuse import RepairWord
+
+WATCHDOG_US = 8000
+FULL_DEPTH = 7
+MARCH_C_OVERHEAD = 16
+REPORT_CYCLES = 1024
+
+# March C with every read expecting the complement of the cell, so that
+# every read of a fault-free memory fails on every IO (11N operations)
+MARCH_C_COMPLEMENT = ("{any(w0); up(r1,w1); up(r0,w0); any(r1); down(r1,w1); "
+                      "down(r0,w0); any(r1)}")
+
+# Writes on the solid background and reads on the column stripe: on a
+# memory without column mux every read fails on every odd IO, as a stuck-at
+# column on each of them would
+COLUMN_STRIPE = "{any(w0); bg=col up(r0,r0); bg=col down(r0); bg=col up(r0,r0)}"
+
+STRESS_COLLARS = [0, 1, 2, 3, 4, 5, 6, 8]
+COLUMN_COLLARS = [0, 5, 11, 13, 12, 14, 9, 15]
+
+
+# =============================================================================
+# Shared steps
+# =============================================================================
+async def powered(dut):
+    env = Env(dut)
+    dut.efuse_preload_stuck.value = 0
+    dut.efuse_peek_addr.value = 0
+    fuse = FuseEnv(env)
+    await env.start()
+    await env.power_on()
+    return env, fuse
+
+
+async def watch_reports(env, collars, plans):
+    """Poll MEM_STATUS until every memory has left TESTING in its first
+    march; returns the cycle of the poll that saw each one leave."""
+    left = {}
+    started = set()
+    pending = set(collars)
+    while pending:
+        cycle = env.cycle
+        for word in sorted({cid // 8 for cid in pending}):
+            value = await env.read(REG["MEM_STATUS"] + 4 * word)
+            for cid in list(pending):
+                if cid // 8 != word:
+                    continue
+                status = (value >> (4 * (cid % 8))) & 0xF
+                if status == TESTING:
+                    started.add(cid)
+                elif cid in started or env.ops[cid]:
+                    left[cid] = cycle
+                    pending.discard(cid)
+        assert env.cycle < 10_000_000
+    return left
+
+
+def report_latency(env, cid, plan, fails, left):
+    """Cycles from the later of the last failing read issued and the last OP
+    of the first march to the poll that saw the status leave TESTING, as
+    ra2_latency measures it."""
+    desc = env.descs[cid]
+    seen = env.ops[cid][:len(plan)]
+    index = {op.cycle: number for number, op in enumerate(plan)}
+    issued = [index[fail.cycle] for fail in fails if index[fail.cycle] < len(seen)]
+    reference = seen[-1].cycle
+    if issued:
+        reference = max(reference, seen[issued[-1]].cycle + desc.read_lat)
+    return left - reference
+
+
+async def stress_repair(env, fuse, collars, program, abort_stop, label, overhead=True,
+                        every_read=True):
+    """REPAIR on eight memories whose reads all fail; returns error lines."""
+    errors = []
+    models = {cid: scoreboard.RepairOutcomes(env.descs[cid], program, [], RepairWord())
+              for cid in collars}
+    plans = {cid: expand(program, env.descs[cid]) for cid in collars}
+    await env.clear_faults()
+    await env.load_program(program)
+    await env.write(REG["CTRL"], abort_stop)
+    await env.enable(collars)
+    env.clear_ops()
+    env.monitor_on = True
+    mark = fuse.mark()
+    t0 = await env.command("REPAIR")
+    left = await watch_reports(env, collars, plans)
+    await env.wait_idle(poll=8)
+    env.monitor_on = False
+    states = await env.all_status()
+    for cid in collars:
+        desc = env.descs[cid]
+        plan = plans[cid]
+        model = models[cid]
+        ops = env.ops[cid]
+        first = model.leaves[0].repairs[0]
+        fails = scoreboard.filled_memory(desc, [], "zero").run(program, first, ops=plan)
+        reads = sum(1 for op in plan if not op.write)
+        if (every_read or desc.mux_log2 == 0) and len(fails) != reads:
+            errors.append("%s: collar %d model fails %d of %d reads" % (
+                label, cid, len(fails), reads))
+
+        # every read of the first march issued on its planned cycle
+        seen = ops[:len(plan)]
+        partial = bool(abort_stop)
+        errors += scoreboard.prefix_errors(cid, desc, plan, seen, env.dw, first, label) \
+            if partial else ["%s: %s" % (label, line) for line in
+                             hmb_env.compare_ops(cid, desc, plan, seen, env.dw, first)]
+        if overhead and seen and len(seen) == len(plan):
+            value = seen[-1].cycle - t0 + 1 - len(plan)
+            print("STRESS_MARCH_C case=%s collar=%d distance=%d read_lat=%d overhead=%d" % (
+                label, cid, desc.distance, desc.read_lat, value))
+            if value > MARCH_C_OVERHEAD:
+                errors.append("%s: collar %d March C overhead %d cycles, limit %d" % (
+                    label, cid, value, MARCH_C_OVERHEAD))
+
+        # report latency after the last fail
+        latency = report_latency(env, cid, plan, fails, left[cid])
+        print("STRESS_RA2_LATENCY case=%s collar=%d cycles=%d" % (label, cid, latency))
+        if latency > REPORT_CYCLES:
+            errors.append("%s: collar %d reported %d cycles after its last fail" % (
+                label, cid, latency))
+
+        # status, file word and the marches of every round
+        _, fields, flags = await env.rrf_read(cid)
+        word = RepairWord.from_registers(fields, flags)
+        status = STATUS_NAME[states[cid]] if states[cid] < 7 else str(states[cid])
+        hmb_env.cover_status(states[cid], "REPAIR")
+        leaves = model.matching(status, word)
+        if not leaves:
+            errors.append("%s: collar %d %s with %s, model allows %s" % (
+                label, cid, status, scoreboard.word_text(word),
+                "; ".join(sorted({"%s %s" % (leaf.status, scoreboard.word_text(leaf.word))
+                                  for leaf in model.leaves}))))
+            continue
+        chunks = scoreboard.split_marches(ops, len(plan))
+        repairs = model.repairs_for(leaves[0], word)
+        errors += scoreboard.march_errors(env, cid, chunks, repairs, plan, partial, label)
+        if not partial and len(chunks) != len(repairs):
+            errors.append("%s: collar %d ran %d marches, model %d" % (
+                label, cid, len(chunks), len(repairs)))
+    for cid in range(env.nc):
+        if cid not in collars and env.ops[cid]:
+            errors.append("%s: collar %d not enabled, %d OPs" % (label, cid, len(env.ops[cid])))
+    errors += await accounted(env, label)
+    if fuse.done_falls_since(mark):
+        for cid in collars:
+            await env.rrf_write(cid, [0] * 8)
+        await env.run("LOAD", [])
+    return errors
+
+
+async def accounted(env, label):
+    """No fail dropped: ERROR.TAG and CNT_TAGERR stay zero."""
+    errors = []
+    error = await env.read(REG["ERROR"])
+    tagerr = await env.read(REG["CNT_TAGERR"])
+    if error & ERR_TAG or tagerr:
+        errors.append("%s: ERROR %#x CNT_TAGERR %d" % (label, error, tagerr))
+    if env.sram_errors():
+        errors.append("%s: SRAM model saw a port protocol error" % label)
+    status = await env.status()
+    if status & ST_BUSY:
+        errors.append("%s: still busy" % label)
+    await env.write(REG["ERROR"], 0x1F)
+    await env.write(REG["IRQ"], 1)
+    return errors
+
+
+# =============================================================================
+# Tests
+# =============================================================================
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def every_read_fails(dut):
+    """Eight memories at once whose every read fails on every IO, with the
+    march running to its end and with early abort stopping it."""
+    env, fuse = await powered(dut)
+    program = hmb_env.parse(MARCH_C_COMPLEMENT)
+    errors = await stress_repair(env, fuse, STRESS_COLLARS, program, 0, "full_march")
+    errors += await stress_repair(env, fuse, STRESS_COLLARS, program, 1, "early_abort",
+                                  overhead=False)
+    assert not errors, "\n".join(errors[:30])
+    hmb_env.cover_event("irreparable")
+    hmb_env.export_coverage("every_read_fails")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def stuck_columns(dut):
+    """Eight memories whose reads fail on every odd IO or every odd
+    column-mux position, so that columns and rows turn must-repair at the
+    fail rate of one word per read cycle, followed by retest rounds."""
+    env, fuse = await powered(dut)
+    program = hmb_env.parse(COLUMN_STRIPE)
+    errors = await stress_repair(env, fuse, COLUMN_COLLARS, program, 0, "stuck_columns",
+                                 overhead=False, every_read=False)
+    assert not errors, "\n".join(errors[:30])
+    hmb_env.export_coverage("stuck_columns")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def fail_log_full_rate(dut):
+    """DIAG on memories whose every read fails: the log fills at one fail
+    per cycle, and with STOP_N 96 the stop keeps every fail issued."""
+    env, _ = await powered(dut)
+    program = hmb_env.parse(MARCH_C_COMPLEMENT)
+    collars = [12, 3]
+    errors = []
+    for stop_n in (0, 96):
+        runs, skipped = diag_memories(env.descs, collars, program)
+        await env.clear_faults()
+        outcome = await diag_env.run_diag(env, collars, program, stop_n)
+        lines = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+        errors += ["STOP_N %d: %s" % (stop_n, line) for line in lines]
+        reads = sum(len(run.fails) for run in runs)
+        env.log.info("STOP_N %d: %d failing reads, %d stops, %d entries at the end, "
+                     "DROPPED %d", stop_n, reads, len(outcome.stops),
+                     len(outcome.final.entries), outcome.final.dropped)
+        errors += await accounted(env, "STOP_N %d" % stop_n)
+    assert not errors, "\n".join(errors[:30])
+    diag_env.cover_diag_event("log_overflow")
+    diag_env.export_coverage("fail_log_full_rate")
+
+
+# =============================================================================
+# Runner
+# =============================================================================
+TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate"]
+SOURCES = hmb_env.TOP_SOURCES
+FILE_LISTS = hmb_env.TOP_FILE_LISTS
+
+
+@pytest.fixture(scope="module")
+def results(request):
+    return hmb_env.top_results(request, __name__)
+
+
+@pytest.mark.parametrize("testcase", TESTS)
+def test_stress(results, testcase):
+    hmb_env.check_top_case(results, testcase)
+
+
+def test_stress_programs():
+    """The stress programs fail every read of a fault-free memory in the
+    model (every IO, or every odd IO without column mux)."""
+    from hmb_model.memory import FaultyMemory
+
+    descs = hmb_env.build_descriptors("test")
+    complement = hmb_env.parse(MARCH_C_COMPLEMENT)
+    stripe = hmb_env.parse(COLUMN_STRIPE)
+    for cid in STRESS_COLLARS:
+        desc = descs[cid]
+        plan = expand(complement, desc)
+        fails = FaultyMemory(desc).run(complement, ops=plan)
+        assert len(plan) == 11 * desc.words
+        assert len(fails) == 6 * desc.words
+        assert all(fail.bits == (1 << desc.width) - 1 for fail in fails)
+    for cid in COLUMN_COLLARS:
+        desc = descs[cid]
+        fails = FaultyMemory(desc).run(stripe)
+        if desc.mux_log2 == 0:
+            odd = sum(1 << bit for bit in range(1, desc.width, 2))
+            assert len(fails) == 5 * desc.words and all(f.bits == odd for f in fails)
+    assert FULL_DEPTH not in STRESS_COLLARS + COLUMN_COLLARS
