@@ -30,7 +30,8 @@ LISTED = OUTPUT / "runs.txt"
 
 # Top-level test modules, without the unit benches
 MODULES = ["test_top", "test_fuse", "test_tap", "test_diag", "test_power_on",
-           "test_microcode", "test_must_repair", "test_commands"]
+           "test_microcode", "test_must_repair", "test_commands", "test_random",
+           "test_stress"]
 
 # The option-off build runs a few short tests only, so it is compiled
 # without C++ optimization like the regression's own option-off models.

@@ -360,6 +360,13 @@ def n_bin(stop_n):
     return str(stop_n)
 
 
+# DIAG runs on the test build, and a pair of read latency and distance that
+# no collar of its descriptor table has cannot be reached
+ABSENT_PAIRS = sorted(set((lat, dist) for lat in (1, 2, 3) for dist in range(7)) -
+                      set((desc.read_lat, desc.distance)
+                          for desc in hmb_env.build_descriptors("test")))
+
+
 @CoverPoint("diag.stop.kind", xf=lambda kind, stop_n, desc: kind, bins=STOP_KINDS)
 @CoverPoint("diag.stop.n", xf=lambda kind, stop_n, desc: n_bin(stop_n), bins=N_BINS)
 @CoverPoint("diag.stop.read_lat", xf=lambda kind, stop_n, desc: desc.read_lat, bins=[1, 2, 3])
@@ -367,7 +374,7 @@ def n_bin(stop_n):
             bins=list(range(7)))
 @CoverCross("diag.stop.kind_x_n", items=["diag.stop.kind", "diag.stop.n"])
 @CoverCross("diag.stop.read_lat_x_distance",
-            items=["diag.stop.read_lat", "diag.stop.distance"])
+            items=["diag.stop.read_lat", "diag.stop.distance"], ign_bins=ABSENT_PAIRS)
 def cover_stop(kind, stop_n, desc):
     pass
 
@@ -375,7 +382,10 @@ def cover_stop(kind, stop_n, desc):
 @CoverPoint("diag.scenario.kind", xf=lambda kind, stop_n: kind,
             bins=["boundary", "reversal", "loop", "pause", "design_review", "last_read"])
 @CoverPoint("diag.scenario.n", xf=lambda kind, stop_n: n_bin(stop_n), bins=N_BINS)
-@CoverCross("diag.scenario.kind_x_n", items=["diag.scenario.kind", "diag.scenario.n"])
+# The review case places its fails in up(r0,w1) of March C with stuck-at
+# cells, one fail each, and an SRAM model holds 16 faults
+@CoverCross("diag.scenario.kind_x_n", items=["diag.scenario.kind", "diag.scenario.n"],
+            ign_bins=[("design_review", "above 96")])
 def cover_scenario(kind, stop_n):
     pass
 

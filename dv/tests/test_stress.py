@@ -2,6 +2,9 @@
 # test_stress.py : full-rate fail stress of RA1, RA2 and the fail log
 # =============================================================================
 
+import itertools
+import random
+
 import cocotb
 import pytest
 
@@ -9,9 +12,12 @@ import diag_env
 import hmb_env
 import scoreboard
 from fuse_env import FuseEnv
-from hmb_env import ERR_TAG, REG, ST_BUSY, STATUS_NAME, TESTING, Env, expand
-from hmb_model.diag import diag_memories
+from hmb_env import (ERR_TAG, REG, ST_BUSY, STATUS_NAME, TESTING, Env, expand,
+                     program_of)
+from hmb_model.diag import (MemoryRun, check_stops, compare_log, diag_memories,
+                            predict_logs, reference_stops, stop_kind)
 from hmb_model.fuse import RepairWord
+from hmb_model.microcode import Element
 
 WATCHDOG_US = 8000
 FULL_DEPTH = 7
@@ -235,9 +241,215 @@ async def fail_log_full_rate(dut):
 
 
 # =============================================================================
+# Stops at every kind of position
+# =============================================================================
+# One collar per distance, so the aimed stops also spread over distances
+AIM_COLLARS = [0, 13, 8, 9, 4, 5, 11, 3, 10, 15, 2, 14]
+AIM_BINS = [(1, 1), (2, 2), (3, 15), (16, 96), (97, 255)]
+AIM_KINDS = ["element", "boundary", "reversal", "loop", "pause", "end"]
+PATTERNS = [("r1",), ("r0", "r1"), ("r1", "r0"), ("r1", "r1"), ("r0", "r0", "r1"),
+            ("r0", "r1", "r1"), ("r1", "r0", "r0"), ("r0", "r0", "r0", "r1")]
+
+
+def aimed_program(kind, pattern, delay, prefix=False):
+    """w0 everywhere, an optional element of reads that fail only on
+    stuck-at-1 cells, then an element whose reads of 1 fail on every IO,
+    followed by the position that the stop is aimed at."""
+    program = [Element(ops=("w0",))] + ([Element(ops=("r0",))] if prefix else [])
+    program.append(Element(ops=pattern))
+    body = len(program) - 1
+    if kind == "boundary":
+        program.append(Element(ops=("r0",)))
+    elif kind == "reversal":
+        program.append(Element(ops=("r0",), down=True))
+    elif kind == "loop":
+        element = program[body]
+        element.loop_en, element.loop_to, element.loop_count = True, body, 2
+        program.append(Element(ops=("r0",)))
+    elif kind == "pause":
+        program += [Element(pause=True, pause_length=delay + 12), Element(ops=("r0",))]
+    elif kind == "end":
+        program.append(Element(pause=True, pause_length=delay + 12))
+    program[-1].last = True
+    return program
+
+
+def last_reads(desc, program, count):
+    """Stuck-at-1 cells on the last count addresses read, for small n."""
+    plan = expand(program, desc)
+    addresses = []
+    for op in reversed(plan):
+        if not op.write and op.addr not in addresses:
+            addresses.append(op.addr)
+    return [hmb_env.fault("SA1", addr, 0) for addr in addresses[:count]]
+
+
+def end_case(env, low, rng):
+    """STOP_N reached on the last read, with a pause between it and END."""
+    if low > 96:
+        cid, stop_n, faults = 4, rng.randint(97, 255), []
+    elif low > 15:
+        cid, faults = 5, []
+        stop_n = env.descs[cid].words
+    else:
+        cid = 0
+        stop_n = low
+    program = aimed_program("end", ("r0",) if low <= 15 else ("r1",), 40)
+    if low <= 15:
+        faults = last_reads(env.descs[cid], program, stop_n)
+    return cid, program, faults, stop_n
+
+
+def aim(env, delays, rng):
+    """For each stop kind and STOP_N bin, a collar, program and STOP_N whose
+    first stop the model's reference stop rule puts at that kind, given
+    each collar's measured stop delay. Aimed stops with n from 1 to 15 at
+    element boundaries, reversals, loops and pauses are left to test_diag."""
+    cases = {}
+    for kind in AIM_KINDS:
+        for low, high in AIM_BINS:
+            if kind == "end":
+                cases[kind, low] = end_case(env, low, rng)
+                continue
+            if kind != "element" and low <= 15:
+                continue
+            order = AIM_COLLARS[len(cases) % len(AIM_COLLARS):] + AIM_COLLARS
+            found = None
+            for cid in [c for c in order if c in delays]:
+                desc = env.descs[cid]
+                delay = delays[cid]
+                # up to 16 stuck-at-1 cells before the aimed element tune
+                # the count when STOP_N must be exactly 96
+                for pattern, extra in itertools.product(
+                        PATTERNS, range(17) if low > 96 else [0]):
+                    program = aimed_program(kind, pattern, delay, prefix=extra > 0)
+                    order = [op.addr for op in expand(program, desc) if op.elem == 1]
+                    faults = [hmb_env.fault("SA1", addr, 0) for addr in order[:extra]]
+                    run = MemoryRun(cid, desc, program, faults)
+                    if len(run.plan) > 4000:
+                        continue
+                    for stop_n in [96] if low > 96 else range(low, high + 1):
+                        if len(run.fails) < stop_n:
+                            break
+                        stops = reference_stops([run], stop_n, delay)
+                        if stops and stop_kind(run.plan, stops[0][1]) == kind:
+                            raw = rng.randint(97, 255) if low > 96 else stop_n
+                            found = (cid, program, faults, raw)
+                            break
+                    if found:
+                        break
+                if found:
+                    break
+            if found:
+                cases[kind, low] = found
+    return cases
+
+
+async def full_depth_stop(env):
+    """A stop on the 16K-word memory, ended by ABORT while stopped: the log
+    holds every fail issued, and the memory is NOT_TESTED."""
+    cid = FULL_DEPTH
+    program = hmb_env.parse("{any(w0); up(r1); up(r0)}")
+    stop_n = 10
+    runs, _ = diag_memories(env.descs, [cid], program)
+    await env.clear_faults()
+
+    async def on_stop(env, outcome, stop):
+        return "abort"
+
+    outcome = await diag_env.run_diag(env, [cid], program, stop_n, on_stop=on_stop)
+    stops = [(stop.collar, stop.resume) for stop in outcome.stops]
+    errors = list(outcome.errors)
+    if len(stops) != 1:
+        return errors + ["collar %d: %d stops before ABORT" % (cid, len(stops))]
+    errors += check_stops(runs, stop_n, stops)
+    image = predict_logs(runs, stops)[0]
+    errors += compare_log("collar %d stop" % cid, image, outcome.stops[0].image.entries,
+                          outcome.stops[0].image.dropped)
+    errors += compare_log("collar %d after ABORT" % cid, image, outcome.final.entries,
+                          outcome.final.dropped)
+    errors += diag_env.check_port(env, _Cut(runs[0], stops[0][1]), set(),
+                                  outcome.ops[cid])
+    state = await env.mem_status(cid)
+    if state != hmb_env.NOT_TESTED:
+        errors.append("collar %d status %d after ABORT while stopped" % (cid, state))
+    diag_env.cover_stop(stop_kind(runs[0].plan, stops[0][1]), stop_n, env.descs[cid])
+    diag_env.cover_diag_event("abort_while_stopped")
+    errors += await accounted(env, "full-depth stop")
+    return ["full-depth stop: %s" % line for line in errors]
+
+
+class _Cut:
+    """A diagnosis run cut to the OPs issued before ABORT."""
+
+    def __init__(self, run, count):
+        self.collar = run.collar
+        self.desc = run.desc
+        self.plan = run.plan[:count]
+
+
+async def measure_delays(env, collars):
+    """Cycles of OPs issued after the read that reaches STOP_N, from a stop
+    inside an element of reads that all fail."""
+    program = hmb_env.parse("{any(w0); up(r1); up(r0)}")
+    stop_n = 10
+    runs, skipped = diag_memories(env.descs, collars, program)
+    await env.clear_faults()
+    outcome = await diag_env.run_diag(env, collars, program, stop_n)
+    errors = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+    delays = {}
+    for run in runs:
+        stop = next((stop for stop in outcome.stops if stop.collar == run.collar), None)
+        if stop is None:
+            errors.append("collar %d did not stop for the delay measurement" % run.collar)
+            continue
+        nth = run.fail_ops[stop_n - 1]
+        delays[run.collar] = run.plan[stop.resume - 1].cycle - run.plan[nth].cycle
+    return delays, errors
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def diag_stop_positions(dut):
+    """DIAG stops aimed at every kind of position (inside an element, at an
+    element boundary, a direction reversal, a loop back, a pause and the
+    trailing pause before END) for STOP_N from 1 to above 96, with the
+    fails of every read at full rate. Each stop is checked against the stop
+    rules and the log against the model."""
+    env, _ = await powered(dut)
+    rng = random.Random("diag_stop_positions")
+    await env.write(REG["CTRL"], 0)
+    delays, errors = await measure_delays(env, AIM_COLLARS + [6])
+    errors += await full_depth_stop(env)
+    env.log.info("stop delays %s", delays)
+    cases = aim(env, delays, rng)
+    for (kind, low), (cid, program, faults, stop_n) in sorted(cases.items()):
+        label = "%s STOP_N %d collar %d" % (kind, stop_n, cid)
+        runs, skipped = diag_memories(env.descs, [cid], program, {cid: faults})
+        await diag_env.load_diag_faults(env, {cid: faults})
+        outcome = await diag_env.run_diag(env, [cid], program, stop_n)
+        lines = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+        seen = [stop_kind(runs[0].plan, stop.resume) for stop in outcome.stops]
+        if kind == "end" and seen[:1] == ["end"]:
+            # The model takes END to follow the last OP, but a trailing
+            # pause delays it (interface 6.1), so a stop in that pause is
+            # checked here instead: every OP was issued before it.
+            lines = [line for line in lines if "END was already issued" not in line]
+        env.log.info("%s: aimed %s, stops at %s", label, kind, seen)
+        errors += ["%s: %s" % (label, line) for line in lines]
+        errors += await accounted(env, label)
+        if seen[:1] == [kind] and kind in SCENARIOS:
+            diag_env.cover_scenario(kind, stop_n)
+    errors += await review_and_last_read(env, rng)
+    missing = sorted(set((kind, low) for kind in AIM_KINDS for low, _ in AIM_BINS) - set(cases))
+    env.log.info("no aim found for %s", missing)
+    assert not errors, "\n".join(errors[:30])
+    diag_env.export_coverage("diag_stop_positions")
+
+
+# =============================================================================
 # Runner
 # =============================================================================
-TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate"]
+TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate", "diag_stop_positions"]
 SOURCES = hmb_env.TOP_SOURCES
 FILE_LISTS = hmb_env.TOP_FILE_LISTS
 
