@@ -31,7 +31,8 @@ The builds used are listed below.
    * - test
      - ``rtl/hmb_test.f``
      - 16, one per collar
-     - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``
+     - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``, ``test_random.py``,
+       ``test_stress.py``
    * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
@@ -240,6 +241,12 @@ make target that runs it.
    * - ``FUSE_POWER_ON cycles=<n>``
      - ``fuse_power_on_load`` (``make test-top``)
      - At most 5,000 cycles from the last sensed record.
+   * - ``STRESS_MARCH_C case=<case> collar=<c> ... overhead=<n>``
+     - ``every_read_fails`` (``make test-stress``)
+     - At most 16 cycles for each of the eight memories.
+   * - ``STRESS_RA2_LATENCY case=<case> collar=<c> cycles=<n>``
+     - ``every_read_fails``, ``stuck_columns`` (``make test-stress``)
+     - At most 1,024 cycles.
    * - ``normalized repair rate <r>%``, then one line per miss
      - ``normalized_repair_rate_run`` on the RA bench (``make nrr``)
      - At least 99.9% over 20,000 maps.
@@ -478,6 +485,216 @@ The bench prints the figures below, all measured by ``make test``.
      - ``fuse_addresses_beyond_memory``
      - BAD equal to the number of bad records (22).
 
+4.8 Random regression
+---------------------
+
+``test_random.py`` runs a constrained-random sequence of commands on the test
+build. Each seed number sets the stimulus generator and the simulator's
+random initial state. A sequence starts with a power-on from a fuse image of
+up to ten valid records and (seed mod 4) bad ones, then a command sweep:
+every opcode but ABORT written while a March C runs on the 1K-word collar 6,
+and every refused opcode and ABORT written while idle. The steps that follow
+are drawn with the weights below.
+
+.. list-table:: Random steps
+   :header-rows: 1
+
+   * - Step
+     - Weight
+     - Stimulus
+   * - TEST
+     - 5
+     - Up to eight memories, a program, a budget, CTRL.ABORT_STOP, faults,
+       a command while busy, ABORT or ``rst_n`` at a random cycle.
+   * - REPAIR
+     - 6
+     - As TEST, from file words with no fresh flag, some cleared before.
+   * - DIAG
+     - 4
+     - Up to four memories without a loaded repair, STOP_N from every bin,
+       RESUME at each stop, commands while stopped, ABORT while stopped or
+       running.
+   * - LOAD
+     - 2
+     - RRF_CMD writes of random spares on up to three collars, then LOAD,
+       sometimes with ABORT.
+   * - FUSE_PROG
+     - 2
+     - FUSE_PROG, sometimes with ABORT, then a power-on in three cases of five.
+   * - FUSE_SENSE
+     - 1
+     - FUSE_SENSE, sometimes with ABORT.
+   * - reset
+     - 2
+     - ``rst_n`` at a random cycle of LOAD, FUSE_PROG, FUSE_SENSE or idle.
+   * - idle commands
+     - 1
+     - Four refused opcodes or ABORT while idle.
+
+The stimulus is drawn as follows.
+
+* Memories are any collar but the 16K-word collar 7, which only
+  ``march_c_full_depth`` and ``diag_stop_positions`` run. Each plan is kept
+  at or below 9,000 OPs. BUDGET is 4,095 in seven cases of ten, and otherwise
+  a value from two below the lightest enabled weight to four above the sum of
+  the enabled weights.
+* A program is an algorithm of the table, in two cases of five with one
+  random background for every element and column-fast in half of those, or
+  random microcode of 2 to 7 elements: 1 to 5 or 8 operations, both orders, row-fast and column-fast, every
+  background, pauses of 0 to 40 cycles and one loop of up to two extra
+  passes. Random microcode passes on a fault-free memory. Its first element
+  starts with a write, and so does every element that reads on another
+  background than the last write or that starts a loop body. In some
+  programs reads are flipped so that most reads fail.
+* Faults are one Polya-Eggenberger map per memory from the model's workload
+  generator (section 14 of the interface specification), drawn on the
+  memory's rows and IOs and placed as stuck-at cells at random column-mux
+  positions, plus up to three transition, coupling, decoder, spare-row or
+  spare-IO faults, within the 16 entries of an SRAM model. The SRAM models
+  start from random contents that no test can read. A fault other than a
+  stuck-at cell is therefore dropped when the model's fails change with the
+  initial contents (all zero, all one and two random fills) under any repair
+  the command can apply.
+* A command, ENABLE and the LOAD write go over the TAP in one case of five,
+  and over APB otherwise.
+
+``make test-random`` runs seeds 1 to 4 (``seed_1`` to ``seed_4``, nine steps
+each), which are part of ``make test``. ``make soak`` runs ``SOAK_SEEDS``
+seeds from ``SOAK_FIRST`` (32 seeds from 101 by default) through the
+``soak`` test, fourteen steps each, one simulator per job slot, and fails
+on any failing seed. A failing seed prints its last twelve steps with their
+programs and faults, and the checks that failed.
+
+The scoreboard checks listed below run after every step.
+
+.. list-table:: Random regression checks
+   :header-rows: 1
+
+   * - Check
+     - Observation
+   * - OPs on their planned cycles
+     - Every OP at the SRAM port of every enabled memory against
+       ``hmb_model.expand`` under the repair of its march, in content and in
+       cycle from the first OP of the march, each march of every REPAIR
+       round, a prefix where ABORT or an early abort ends the march, and no
+       OP at a memory not enabled.
+   * - Start order and budget
+     - The first OP of each memory on its lane (port cycle minus
+       ``3 + distance``) in ascending collar ID. At every lane cycle, the
+       memories issuing are at most the slots, with a weight of at most
+       BUDGET.
+   * - TEST results
+     - PASS or FAIL from a model run with the collar's loaded repair,
+       SKIPPED above the budget, the four counters, and no change to the
+       repair register file.
+   * - REPAIR results
+     - The model lists every end that the specification allows: each
+       minimal repair of each round, with new lines on the lowest free spare
+       indexes in any order, and up to three rounds. The status and the file
+       word (valid, fused and fresh flags, addresses) must be one of these
+       ends, and the marches at the port must be that end's marches. A
+       REPAIRED memory must pass a model retest with its final word, and a
+       chain load must follow.
+   * - DIAG results
+     - The stops against the stop rules, the log at every stop and at the
+       end entry by entry, the port OPs, statuses and counters, all against
+       ``hmb_model.diag``.
+   * - ABORT
+     - TEST: each memory is NOT_TESTED or has its model status, and a status
+       other than NOT_TESTED needs the whole plan. REPAIR: each memory is
+       NOT_TESTED with its word from before the command, or one of the
+       allowed ends. DIAG: the memory running is NOT_TESTED, later ones did
+       not run, and the log holds every fail of the reads issued since the
+       last clear. FUSE_PROG: pulses, array and file equal the model's
+       program cut after the records whose pulses were seen. LOAD and
+       FUSE_SENSE end as without ABORT.
+   * - Loads
+     - After every LOAD, FUSE_SENSE, REPAIR reload and power-on the file
+       words equal the model's, and functional accesses on the collars
+       concerned and a random one show the spare rows and spare IOs of the
+       chain image of the file word.
+   * - Fuses
+     - FUSE_PROG pulses, array, NEXT and fused flags against
+       ``hmb_model.fuse.program``. After a power-on, the file and
+       FUSE_STATUS equal the model's sense of the array as read back from
+       the eFuse model. A record changed by a reset is one of the records of
+       the FUSE_PROG that the reset cut, holding only its 1 bits, and only
+       the last of them may be incomplete.
+   * - Resets
+     - Every status NOT_TESTED, counters and CTRL zero, BUDGET 4,095, and
+       ERROR.FUSE only for bad records.
+   * - Every step
+     - ERROR.TAG and CNT_TAGERR zero, ERROR.LOAD clear, ERROR.CMD, WEIGHT and
+       FUSE set exactly when the step refused a command, skipped a memory or
+       met a bad record, STATUS idle with REPAIR_DONE, IRQ.DONE after each
+       command, and no SRAM port protocol error.
+
+The fails themselves do not reach a pin, so whether each failing read of the
+model reaches RA1 with its address is observed through what RA1 feeds. A
+dropped fail is counted in CNT_TAGERR. In REPAIR, the file word must be an
+end of the model's search, so every faulty cell of the model is covered and
+no spare goes to a cell that does not fail. In DIAG the log gives the
+collar, element, operation, loop count, row, column-mux position and failing
+bits of every fail, compared entry by entry. In TEST only PASS and FAIL are
+visible, so a fail attributed to a wrong address in a memory that fails is
+not observed there.
+
+Two checks are weaker than above. After an ABORT that removes a round's
+spares, the retest's repair is no longer in the file, so when the model's
+first spare order does not match, only the first march is compared. Where
+the model's search exceeds 400 marches, a REPAIR status is checked against
+the statuses found and the REPAIRED retest, but not the word.
+
+``rrf_write_beyond_memory`` writes, on every collar, the first row spare and
+the last column spare with the address just beyond the memory and just
+inside it. The first must be refused with ERROR.CMD and leave the word
+unchanged (interface specification 11.1), and the second must be stored.
+
+4.9 Fail stress
+---------------
+
+``test_stress.py`` runs eight memories at once with a fail word on every
+read, or on every other IO, and the fail log at the same rate. Each program
+is checked in ``test_stress_programs`` against the model. The tests are
+listed below.
+
+.. list-table:: Fail stress tests
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Checks
+   * - ``every_read_fails``
+     - REPAIR on eight memories (collars 0 to 6 and 8) running March C with
+       every read expecting the complement, so every read fails on every IO,
+       once to the end of the march and once with CTRL.ABORT_STOP set. Every
+       OP of the first march on its planned cycle, the March C overhead of
+       section 6.5 of the interface specification on each memory, the RA2
+       report at most 1,024 cycles after the later of the last failing read
+       and the last OP, measured as in ``ra2_latency``, status, file word and
+       every round against the model, and no fail dropped.
+   * - ``stuck_columns``
+     - The same with writes on the solid background and reads on the column
+       stripe, so that every read without column mux fails on every odd IO
+       and every read at an odd column-mux position fails on every IO, on
+       collars 0, 5, 11, 13, 12, 14, 9 and 15. Column spares turn
+       must-repair at full rate and the retests start further rounds.
+   * - ``fail_log_full_rate``
+     - DIAG with every read failing on collars 12 and 3, with STOP_N 0 (the
+       log overflows, DROPPED counts the rest) and 96.
+   * - ``diag_stop_positions``
+     - DIAG stops aimed, from each collar's measured stop delay and the
+       model's reference stop rule, inside an element, at an element
+       boundary, a direction reversal, a loop back, a pause and a trailing
+       pause before END, with STOP_N in each bin up to above 96 (the small
+       bins of boundary, reversal, loop and pause are left to
+       ``test_diag``), the review case with n = 2 and 16, STOP_N on the last
+       read for n = 2, 40 and above 96, and a stop on the 16K-word memory
+       ended by ABORT. Each run is checked with ``check_diag``. The model
+       takes END to follow the last OP, but a trailing pause delays it
+       (section 6.1 of the interface specification), so for a stop in that
+       pause the model's "END was already issued" line is not counted.
+
 5. Invariants
 =============
 
@@ -494,6 +711,9 @@ The invariants below are checked in every test where they apply.
 * TEST never writes the repair register file.
 * The SRAM models see no access outside the array and no write on a bit that
   the memory does not have.
+
+The random regression and the fail stress check these invariants after every
+step, together with the checks of section 4.8.
 
 6. Cover Points
 ===============
@@ -518,6 +738,30 @@ The cover points are sampled with cocotb-coverage and written to
      - 0 to 4 spare rows and spare IOs in a repair.
    * - ``top.event.kind``
      - Resets at power-on, mid-march and mid-load, aborts mid-march, mid-analysis and mid-load, command while busy, refused option, weight skip, budget hold and the corner cases of section 4.2.
+
+The crosses below leave out bins that cannot be reached, each for the reason
+given.
+
+.. list-table:: Bins left out
+   :header-rows: 1
+
+   * - Cover point
+     - Bins
+     - Reason
+   * - ``top.memory.status_x_command``
+     - REPAIRED and IRREPARABLE after TEST, FAIL after REPAIR
+     - TEST makes no analysis and reports PASS or FAIL, and FAIL is a TEST
+       status only (interface specification 5.1 and 5.4).
+   * - ``diag.stop.read_lat_x_distance``
+     - The 11 pairs of read latency and distance that no collar of the test
+       build has
+     - DIAG runs on the test build, whose descriptor table holds 10 of the 21
+       pairs. The load build, which has every pair, has no SRAM models. The
+       bins are computed from the table, so a pair added to it returns.
+   * - ``diag.scenario.kind_x_n``
+     - ``design_review`` with STOP_N above 96
+     - The review case places its fails in up(r0,w1) of March C with
+       stuck-at cells, one fail each, and an SRAM model holds 16 faults.
 
 7. Design Review Cases
 ======================
@@ -765,7 +1009,8 @@ The coverage builds are listed below.
    * - test
      - defaults (every option on)
      - ``test_top``, ``test_fuse``, ``test_tap``, ``test_microcode``,
-       ``test_must_repair``, ``test_commands``
+       ``test_must_repair``, ``test_commands``, ``test_random``,
+       ``test_stress``
    * - diagnosis
      - ``FUSE_EN`` = 0, ``TAP_EN`` = 0
      - ``test_diag``

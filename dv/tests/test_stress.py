@@ -66,6 +66,8 @@ async def watch_reports(env, collars, plans):
                     continue
                 status = (value >> (4 * (cid % 8))) & 0xF
                 if status == TESTING:
+                    if cid not in started:
+                        hmb_env.cover_status(TESTING, "REPAIR")
                     started.add(cid)
                 elif cid in started or env.ops[cid]:
                     left[cid] = cycle
@@ -343,6 +345,50 @@ def aim(env, delays, rng):
             if found:
                 cases[kind, low] = found
     return cases
+
+
+SCENARIOS = ("boundary", "reversal", "loop", "pause")
+
+
+async def review_and_last_read(env, rng):
+    """March C stopped on the nth fail of up(r0,w1) for n = 2 and 16, and
+    STOP_N reached on the last read before END for n = 2, 40 and above 96,
+    where the memory completes without a stop."""
+    errors = []
+    march_c = program_of("march_c")
+    cid = 9
+    desc = env.descs[cid]
+    order = [op.addr for op in expand(march_c, desc) if op.elem == 1 and op.op == 0]
+    cases = []
+    for stop_n in (2, 16):
+        faults = [hmb_env.fault("SA1", addr, rng.randrange(desc.width))
+                  for addr in order[:stop_n]]
+        cases.append(("design_review", cid, march_c, faults, stop_n))
+    tail = hmb_env.parse("{any(w0); up(r0)}")
+    cases.append(("last_read", 12, tail, last_reads(env.descs[12], tail, 2), 2))
+    every = hmb_env.parse("{any(w0); up(r1)}")
+    cases.append(("last_read", 5, every, [], env.descs[5].words))
+    cases.append(("last_read", 4, every, [], 97 + rng.randrange(100)))
+    for kind, cid, program, faults, stop_n in cases:
+        label = "%s STOP_N %d collar %d" % (kind, stop_n, cid)
+        runs, skipped = diag_memories(env.descs, [cid], program, {cid: faults})
+        await diag_env.load_diag_faults(env, {cid: faults})
+        outcome = await diag_env.run_diag(env, [cid], program, stop_n)
+        lines = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+        run = runs[0]
+        effective = min(stop_n, 96)
+        if kind == "design_review":
+            aimed = run.fails[effective - 1].elem == 1 and len(outcome.stops) >= 1
+        else:
+            aimed = run.fail_ops[effective - 1] == len(run.plan) - 1 and not outcome.stops
+        if not aimed:
+            lines.append("the stop was not where the case aims it (%d stops)" %
+                         len(outcome.stops))
+        errors += ["%s: %s" % (label, line) for line in lines]
+        errors += await accounted(env, label)
+        if not lines:
+            diag_env.cover_scenario(kind, stop_n)
+    return errors
 
 
 async def full_depth_stop(env):

@@ -93,6 +93,7 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make elab` | Yosys elaboration of every build, fails on any latch, loop, undriven or multiply driven net |
 | `make test` | every unit bench and top-level test (`python -m pytest dv`) |
 | `make nrr` | the 20,000-map normalized repair rate run |
+| `make soak` | the random regression on `SOAK_SEEDS` further seeds (32 by default), outside CI |
 | `make mutants` | the whole mutant table (deliberate test bugs), each mutant against its test |
 | `make mutants-ci` | the mutants with a kill on record |
 | `make mutants-proofs` | the eqy equivalence proofs of the surviving mutants |
