@@ -493,8 +493,10 @@ build. Each seed number sets the stimulus generator and the simulator's
 random initial state. A sequence starts with a power-on from a fuse image of
 up to ten valid records and (seed mod 4) bad ones, then a command sweep:
 every opcode but ABORT written while a March C runs on the 1K-word collar 6,
-and every refused opcode and ABORT written while idle. The steps that follow
-are drawn with the weights below.
+every refused opcode and ABORT written while idle, and a TEST and a REPAIR of
+collar 6 beside the heavier collar 3 under a BUDGET of collar 6's weight,
+each ended by ABORT (collar 6 NOT_TESTED, collar 3 SKIPPED). The steps that
+follow are drawn with the weights below.
 
 .. list-table:: Random steps
    :header-rows: 1

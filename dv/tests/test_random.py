@@ -15,6 +15,7 @@ import fuse_env
 import hmb_env
 import scoreboard
 from fuse_env import FuseEnv, check_port_remap, expected_repair
+from scoreboard import prefix_errors
 from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
                      IRREPARABLE, NOT_TESTED, OPC, PASS, REG, REPAIRED,
                      SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
@@ -852,6 +853,34 @@ async def command_sweep(bench):
         await bench.command(opcode)
     bench.error_bits |= ERR_CMD
     await bench.end_checks("idle sweep", expect_done=False)
+
+    # a memory over the budget and ABORT in the march of the other
+    heavy = 3
+    await env.write(REG["BUDGET"], desc.weight)
+    await env.enable([cid, heavy])
+    for name in ("TEST", "REPAIR"):
+        env.clear_ops()
+        env.monitor_on = True
+        await bench.command(OPC[name])
+        await ClockCycles(env.dut.clk, bench.rng.randint(60, 400))
+        await bench.command(OPC["ABORT"], busy=True)
+        await env.wait_idle(poll=8)
+        env.monitor_on = False
+        errors = prefix_errors(cid, desc, expand(program, desc), env.ops[cid], env.dw,
+                               bench.loaded[cid], name)
+        states = await env.all_status()
+        hmb_env.cover_status(states[cid], name)
+        hmb_env.cover_status(states[heavy], name)
+        if (states[cid], states[heavy]) != (NOT_TESTED, SKIPPED) or env.ops[heavy]:
+            errors.append("%s: statuses %s and %s after ABORT, %d OPs on collar %d" % (
+                name, states[cid], states[heavy], len(env.ops[heavy]), heavy))
+        bench.error_bits |= ERR_WEIGHT
+        bench.fail(["budget and ABORT sweep: %s" % line for line in errors])
+        await bench.file_checks([cid, heavy], "budget and ABORT sweep")
+        await bench.end_checks("budget and ABORT sweep")
+    hmb_env.cover_event("abort_march")
+    hmb_env.cover_event("weight_skip")
+    await env.write(REG["BUDGET"], 0xFFF)
 
 
 # =============================================================================
