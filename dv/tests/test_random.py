@@ -337,6 +337,8 @@ async def march_step(bench, opcode):
     run = [cid for cid in collars if env.descs[cid].weight <= budget]
     duration = max([len(plans[cid]) for cid in run] or [0])
     tap = bench.use_tap()
+    if tap:
+        bench.note("  ENABLE and the command over the TAP")
     await bench.enable(collars, tap=tap)
     env.clear_ops()
     env.monitor_on = True
@@ -367,8 +369,6 @@ async def march_step(bench, opcode):
         aborted = False
     await env.wait_idle(poll=8)
     env.monitor_on = False
-    if tap:
-        bench.note("  command and ENABLE written over the TAP")
     if len(run) < len(collars):
         hmb_env.cover_event("weight_skip")
 
@@ -805,6 +805,8 @@ async def idle_commands_step(bench):
     bench.note("idle commands %s" % opcodes)
     for opcode in opcodes:
         tap = bench.use_tap()
+        if tap:
+            bench.note("  CMD %d over the TAP" % opcode)
         await bench.command(opcode, tap=tap)
         if opcode != OPC["ABORT"]:
             bench.error_bits |= ERR_CMD

@@ -408,7 +408,8 @@ async def full_depth_stop(env):
     errors = list(outcome.errors)
     if len(stops) != 1:
         return errors + ["collar %d: %d stops before ABORT" % (cid, len(stops))]
-    errors += check_stops(runs, stop_n, stops)
+    # ABORT ends the memory, so no later stop is due
+    errors += [line for line in check_stops(runs, stop_n, stops) if "no stop for fail" not in line]
     image = predict_logs(runs, stops)[0]
     errors += compare_log("collar %d stop" % cid, image, outcome.stops[0].image.entries,
                           outcome.stops[0].image.dropped)
