@@ -200,9 +200,9 @@ async def every_read_fails(dut):
     errors = await stress_repair(env, fuse, STRESS_COLLARS, program, 0, "full_march")
     errors += await stress_repair(env, fuse, STRESS_COLLARS, program, 1, "early_abort",
                                   overhead=False)
-    assert not errors, "\n".join(errors[:30])
     hmb_env.cover_event("irreparable")
     hmb_env.export_coverage("every_read_fails")
+    assert not errors, "\n".join(errors[:30])
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -214,8 +214,8 @@ async def stuck_columns(dut):
     program = hmb_env.parse(COLUMN_STRIPE)
     errors = await stress_repair(env, fuse, COLUMN_COLLARS, program, 0, "stuck_columns",
                                  overhead=False, every_read=False)
-    assert not errors, "\n".join(errors[:30])
     hmb_env.export_coverage("stuck_columns")
+    assert not errors, "\n".join(errors[:30])
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -237,9 +237,9 @@ async def fail_log_full_rate(dut):
                      "DROPPED %d", stop_n, reads, len(outcome.stops),
                      len(outcome.final.entries), outcome.final.dropped)
         errors += await accounted(env, "STOP_N %d" % stop_n)
-    assert not errors, "\n".join(errors[:30])
     diag_env.cover_diag_event("log_overflow")
     diag_env.export_coverage("fail_log_full_rate")
+    assert not errors, "\n".join(errors[:30])
 
 
 # =============================================================================
@@ -489,8 +489,8 @@ async def diag_stop_positions(dut):
     errors += await review_and_last_read(env, rng)
     missing = sorted(set((kind, low) for kind in AIM_KINDS for low, _ in AIM_BINS) - set(cases))
     env.log.info("no aim found for %s", missing)
-    assert not errors, "\n".join(errors[:30])
     diag_env.export_coverage("diag_stop_positions")
+    assert not errors, "\n".join(errors[:30])
 
 
 # =============================================================================

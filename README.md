@@ -110,7 +110,7 @@ the test build unless stated otherwise, with the RTL of this release.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles worst (collar 11, distance 6, read latency 3, ENABLE written last), 8 to 15 over the 16 collars, with microcode, ENABLE or BUDGET written just before CMD | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
-| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 284 cycles worst, 15 memories at the top level | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`) |
+| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 284 cycles worst, 15 memories at the top level; 25 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`, `test_stress[stuck_columns]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
 | Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse[fuse_power_on_load]`) |
 | Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,318 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
