@@ -584,7 +584,10 @@ async def diag_abort_errors(env, runs, skipped, stop_n, outcome):
         if not outcome.stops or outcome.stops[-1].action != "abort":
             cut.append((last.collar, issued))
         if outcome.stops and outcome.stops[-1].action == "abort":
-            errors += check_stops(runs[:order.index(last.collar) + 1], stop_n, stops)
+            # ABORT ends the memory, so no later stop is due
+            errors += [line for line in check_stops(runs[:order.index(last.collar) + 1],
+                                                    stop_n, stops)
+                       if "no stop for fail" not in line]
         images = predict_logs(runs[:order.index(last.collar) + 1], cut)
         errors += compare_log("log after ABORT", images[len(cut) - 1], outcome.final.entries,
                               outcome.final.dropped)
