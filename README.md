@@ -181,7 +181,7 @@ Each line gives an open item and its reason.
 - The flow's slang front end drives undriven interface-array elements to a constant before flattening, which silently removed the RA1 slices in the first synthesis run. `syn/canonicalize.tcl` deletes those drivers, and the synthesis summary fails on any driver-driver conflict.
 - A CI run took 3,411 s on a clean clone (test 2,722 s, coverage 3,363 s, mutants-ci 2,756 s, in parallel on 8 cores), over the half-hour aim. Each top-level Verilator model costs several minutes to build, and coverage builds its own four models.
 - Mutant M35 (the fail log's run flag set in reset) survives. It is equivalent only under a property of the test bus lane that the eqy wrapper does not yet assume, and both waivers are taken by M04 and M18 in RA2, whose eqy runs did not finish partitioning. M03 and M12 (register file write mask and ENABLE decode) have not been run.
-- Several cover points have bins that no test hits: `diag.stop.read_lat_x_distance` (4 of 21), `diag.stop.kind_x_n` (13 of 30), `diag.stop.distance` (3 of 7), `diag.scenario.kind_x_n` (16 of 30), `diag.scenario.n` (3 of 5), `diag.stop.kind` (4 of 6), `diag.stop.n` (4 of 5), `fuse.status.bad` (2 of 4), `top.fault.space` (2 of 3), `top.memory.status_x_command` (8 of 14) and `top.command.opcode_x_busy` (31 of 32).
+- `make coverage` has not been run with `test_random` and `test_stress` in its list. Their own cover point files hit every bin of `top.command.opcode_x_busy`, `top.memory.status_x_command`, `top.fault.space`, `fuse.status.bad`, `diag.stop.read_lat_x_distance`, `diag.stop.distance`, `diag.stop.kind` and `diag.stop.n`, and every bin of `diag.stop.kind_x_n`, `diag.scenario.kind_x_n` and `diag.scenario.n` except the aimed stops with STOP_N of 15 or less at boundaries, reversals, loops and pauses and the review and last-read cases with n = 1 and 3 to 15, which `test_diag` hit in the last `make coverage`. The bins that cannot be reached are left out of the crosses with their reasons in the verification plan (section 6).
 - Branch arms are counted once per source line and arm, taken when any instance in any build took it, as lines are. Counted per elaborated module version, as Verilator writes them, the 256-collar load build's copies of the collar and scheduler bring the branch figure to 77.1% (measured on the working tree before this release).
 - The TAP crossing's "each request is accepted once" is proved by `make formal` but has no concurrent assertion in simulation.
 - An RRF_CMD register write is stored as written (interface specification 11.1). A spare written there with a row or IO beyond its memory is applied through the low address bits of the chain image, so software must keep such addresses in range. FUSE_PROG never programs such a spare.
