@@ -233,13 +233,6 @@ def clear_fresh(word):
     return result
 
 
-def drop_fresh(word):
-    """The word after an abort removes the spares of the current round."""
-    result = word.copy()
-    result.spares = [Spare() if s.fresh else s for s in result.spares]
-    return result
-
-
 # =============================================================================
 # REPAIR outcomes
 # =============================================================================
@@ -443,8 +436,3 @@ def order_errors(descs, firsts):
 def fails_text(fails, limit=3):
     return ", ".join("OP%d r%d m%d bits=%x" % (fail.cycle, fail.row, fail.col, fail.bits)
                      for fail in fails[:limit])
-
-
-def repair_text(repair):
-    return "rows %s cols %s" % (dict(sorted(repair.rows.items())),
-                                dict(sorted(repair.cols.items())))

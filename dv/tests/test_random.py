@@ -33,7 +33,6 @@ CI_STEPS = 9
 SOAK_STEPS = 14
 FULL_DEPTH = 7
 IRQ_DONE = 1
-FUSE_STATUS = fuse_env.FUSE_STATUS
 
 STEP_WEIGHTS = [("TEST", 5), ("REPAIR", 6), ("DIAG", 4), ("LOAD", 2), ("FUSE_PROG", 2),
                 ("FUSE_SENSE", 1), ("RESET", 2), ("IDLE_COMMANDS", 1)]
