@@ -652,6 +652,11 @@ the last column spare with the address just beyond the memory and just
 inside it. The first must be refused with ERROR.CMD and leave the word
 unchanged (interface specification 11.1), and the second must be stored.
 
+``test_tap_first_access`` runs one REG_ACCESS write of ENABLE after
+power-on, with the simulator's random initial state from seeds 1, 101, 102
+and 108 (the soak seeds whose first TAP access hung, and two that passed).
+The write must complete and read back over APB.
+
 4.9 Fail stress
 ---------------
 

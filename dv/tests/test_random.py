@@ -1015,6 +1015,20 @@ async def rrf_write_beyond_memory(dut):
     hmb_env.export_coverage("rrf_write_beyond_memory")
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tap_first_access(dut):
+    """The first REG_ACCESS write after power-on completes and takes effect,
+    whatever the simulator's random initial state."""
+    env = Env(dut)
+    await env.start()
+    await env.power_on()
+    tap = await Tap(dut).start()
+    await ClockCycles(dut.clk, 200)
+    await tap.write(REG["ENABLE"], 1)
+    assert await env.read(REG["ENABLE"]) == 1, "TAP write of ENABLE not applied"
+    assert not tap.violations, "TAP monitor:\n" + "\n".join(tap.violations)
+
+
 # =============================================================================
 # Runner
 # =============================================================================
@@ -1031,6 +1045,23 @@ def results(request):
 @pytest.mark.parametrize("testcase", TESTS)
 def test_random(results, testcase):
     hmb_env.check_top_case(results, testcase)
+
+
+# initial-state seeds of the soak on which the first TAP access hung
+TAP_SEEDS = [1, 101, 102, 108]
+
+
+@pytest.mark.parametrize("seed", TAP_SEEDS)
+def test_tap_first_access(seed):
+    """tap_first_access on several random initial states of the simulator."""
+    hmb_env.sim_build(hmb_env.TOP_NAME, "hmb_tb_top", SOURCES, FILE_LISTS)
+    label = "tap_first_access_%d" % seed
+    total, failed = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", __name__,
+                                    "tap_first_access", seed=seed, label=label)
+    log = hmb_env.sim_log(hmb_env.TOP_NAME, label)
+    assert total == 1, "tap_first_access did not run\n%s" % hmb_env.failure_text(log)
+    assert failed == 0, "tap_first_access failed on initial-state seed %d\n%s" % (
+        seed, hmb_env.failure_text(log))
 
 
 def soak_main(first, count):
