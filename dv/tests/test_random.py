@@ -1016,6 +1016,17 @@ async def rrf_write_beyond_memory(dut):
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def power_on_initial_state(dut):
+    """Reset and power-on from the simulator's random initial state, with
+    every checker running from the first clock edge."""
+    env = Env(dut)
+    await env.start()
+    await env.power_on()
+    status = await env.status()
+    assert status == ST_REPAIR_DONE | hmb_env.ST_RRF_READY, "STATUS %#x after power-on" % status
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def tap_first_access(dut):
     """The first REG_ACCESS write after power-on completes and takes effect,
     whatever the simulator's random initial state."""
@@ -1061,6 +1072,22 @@ def test_tap_first_access(seed):
     log = hmb_env.sim_log(hmb_env.TOP_NAME, label)
     assert total == 1, "tap_first_access did not run\n%s" % hmb_env.failure_text(log)
     assert failed == 0, "tap_first_access failed on initial-state seed %d\n%s" % (
+        seed, hmb_env.failure_text(log))
+
+
+# initial-state seeds of the soak that stopped on a checker before reset
+STATE_SEEDS = [1, 103, 106]
+
+
+@pytest.mark.parametrize("seed", STATE_SEEDS)
+def test_power_on_initial_state(seed):
+    """power_on_initial_state on several random initial states."""
+    hmb_env.sim_build(hmb_env.TOP_NAME, "hmb_tb_top", SOURCES, FILE_LISTS)
+    label = "power_on_initial_state_%d" % seed
+    total, failed = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", __name__,
+                                    "power_on_initial_state", seed=seed, label=label)
+    log = hmb_env.sim_log(hmb_env.TOP_NAME, label)
+    assert total == 1 and failed == 0, "power-on failed on initial-state seed %d\n%s" % (
         seed, hmb_env.failure_text(log))
 
 
