@@ -124,6 +124,68 @@ words of memories it is analysing, the scheduler writes only after every
 report of the run is in, the fuse controller runs only at power-on and in its
 own commands, and register access is refused while busy.
 
+1.4 RAM Mapping
+---------------
+
+The RAM wrappers in ``rtl/common`` (``hmb_ram_1rw`` and ``hmb_ram_1r1w``) hold
+their array in flops unless ``HMB_RAM_MACROS`` is defined, as it is in the
+synthesis builds. With the define, an array of 2,048 bits or more
+(``MACRO_MIN_BITS``) is built from the ASAP7 macros below, tiled across the
+word. A single-port array of up to 128 words uses a register file with one
+address on both ports, because it is smaller than the single-port RAM of the
+same depth. Both wrappers keep a read latency of one cycle. The read data is
+valid only in the cycle after a read, because the macros' read data is unknown
+after a cycle without one.
+
+The macro is chosen by the depth of the array, as listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Depth
+     - Macro
+     - Wrappers
+   * - 1 to 32
+     - ``fakeregfile_32x46``
+     - both
+   * - 33 to 64
+     - ``fakeregfile_64x64``
+     - both
+   * - 65 to 128
+     - ``fakeregfile_128x64``
+     - both
+   * - 129 to 256
+     - ``fakeram7_256x34``
+     - ``hmb_ram_1rw``
+
+The arrays placed in macros are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Size
+     - Macros
+   * - Tag history, per slot
+     - 64 x 33
+     - one ``fakeregfile_64x64``
+   * - Fail log entries
+     - 128 x ``$bits(flog_entry_t)``
+     - ``fakeregfile_128x64`` tiles
+   * - Repair register file, test and pnr builds
+     - 16 x 136
+     - three ``fakeregfile_32x46``
+   * - Repair register file, load and full builds
+     - 256 x 136
+     - four ``fakeram7_256x34``
+
+Behavioural models of the four macros are in ``rtl/common/macros`` and are
+listed in ``rtl/common/macros.f``, for simulation only. Synthesis takes the
+Liberty views instead. The models return the old word on a read of the word
+written on the same edge, and drive unknown read data after a cycle without a
+read. The sequencer and register file benches each have a case built with
+``HMB_RAM_MACROS`` (``test_seq_ram_macros`` and ``test_rrf_ram_macros``).
+
 2. Repair Distribution
 ======================
 
@@ -298,12 +360,20 @@ sense latency plus one cycle (three cycles with a latency of two). A blank
 record or the last record of the array ends the sense, and NEXT is loaded in
 that cycle. Each returned record is registered together with the spare count
 and the row or IO count of its collar and kind, looked up in the descriptor
-table from ``efuse_rdata``. In the next cycle the record is checked against
-these and the other validity rules of the specification (marker, check bits,
-collar below ``NUM_COLLARS``, spare index below the spare count, address
-below the row or IO count), so the check cycle holds only compares. A valid
-record is pushed into the merge queue, and a bad one increments BAD and
+table from ``efuse_rdata``, and with the number of 0 bits among its bits 31:6.
+The count is formed in four groups of seven bits and a two-level adder tree
+(``fuse_check`` in ``hmb_pkg``), beside the table lookup. In the next cycle the
+record is checked against these and the other validity rules of the
+specification (marker set, bit 5 clear, bits 4:0 equal to the registered zero
+count, collar below ``NUM_COLLARS``, spare index below the spare count,
+address below the row or IO count), so the check cycle holds only compares. A
+valid record is pushed into the merge queue, and a bad one increments BAD and
 pulses ``err``.
+
+A bit that a cut or weak pulse left blank can only turn a 1 into a 0. Among
+bits 31:6 this raises the zero count, and among bits 4:0 it lowers the stored
+count, so a record with any set of missing 1s fails the compare. A parity
+check would miss an even number of missing 1s in one parity group.
 
 The merge queue holds four records. A sense is issued only while the queue
 holds at most two, which leaves room for the record being checked and the
@@ -351,7 +421,9 @@ Words without work cost one cycle each, so FUSE_PROG with nothing to program
 ends about ``NUM_COLLARS + 8`` cycles after it starts.
 
 For each spare of the captured word, lowest field first, the record is built
-and programmed at NEXT. The sequence is one set-up cycle, a 16-cycle pulse on
+and programmed at NEXT. The record is registered without its check bits, and
+the zero count is added in the set-up cycle, so the spare pick and the count
+sit in separate cycles. The sequence is one set-up cycle, a 16-cycle pulse on
 bit 31, and then for each other 1 bit in ascending order one cycle with
 ``efuse_prog`` low followed by a 16-cycle pulse. ``efuse_addr`` and
 ``efuse_bit`` change only in the cycles with ``efuse_prog`` low. After the
@@ -399,3 +471,7 @@ listed below, besides the port protocol checks of every requester.
      - The merge queue, the unwritten records and the write buffer stay within their sizes.
    * - ``a_merge_in_memory``, ``a_prog_in_memory``
      - A merged record, and the record of every program pulse, names a row below ``rows`` or an IO below ``width`` of its collar.
+   * - ``a_sense_class``, ``a_merge_coded``
+     - Every checked record is merged exactly when its marker is set, bit 5 is clear, its check equals the zero count of bits 31:6 (counted with ``$countones``) and it lies within its descriptor, and is counted bad otherwise.
+   * - ``a_prog_coded``
+     - Every program pulse blows a 1 bit of a record with a correct check.
