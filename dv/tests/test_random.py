@@ -1058,37 +1058,38 @@ def test_random(results, testcase):
     hmb_env.check_top_case(results, testcase)
 
 
-# initial-state seeds of the soak on which the first TAP access hung
+# Initial-state seeds of the soak that stopped on a checker before reset,
+# and on which the first TAP access hung, each beside one that passed. The
+# seeds are looped over in one test, because the module's runner takes its
+# cases from the pytest parameter named testcase.
+STATE_SEEDS = [1, 103, 106]
 TAP_SEEDS = [1, 101, 102, 108]
 
 
-@pytest.mark.parametrize("seed", TAP_SEEDS)
-def test_tap_first_access(seed):
-    """tap_first_access on several random initial states of the simulator."""
+def initial_state_runs(testcase, seeds):
+    """Runs testcase once per initial-state seed; returns failure lines."""
     hmb_env.sim_build(hmb_env.TOP_NAME, "hmb_tb_top", SOURCES, FILE_LISTS)
-    label = "tap_first_access_%d" % seed
-    total, failed = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", __name__,
-                                    "tap_first_access", seed=seed, label=label)
-    log = hmb_env.sim_log(hmb_env.TOP_NAME, label)
-    assert total == 1, "tap_first_access did not run\n%s" % hmb_env.failure_text(log)
-    assert failed == 0, "tap_first_access failed on initial-state seed %d\n%s" % (
-        seed, hmb_env.failure_text(log))
+    failures = []
+    for seed in seeds:
+        label = "%s_%d" % (testcase, seed)
+        total, failed = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", __name__, testcase,
+                                        seed=seed, label=label)
+        if total != 1 or failed:
+            failures.append("%s failed on initial-state seed %d\n%s" % (
+                testcase, seed, hmb_env.failure_text(hmb_env.sim_log(hmb_env.TOP_NAME, label))))
+    return failures
 
 
-# initial-state seeds of the soak that stopped on a checker before reset
-STATE_SEEDS = [1, 103, 106]
-
-
-@pytest.mark.parametrize("seed", STATE_SEEDS)
-def test_power_on_initial_state(seed):
+def test_power_on_initial_state():
     """power_on_initial_state on several random initial states."""
-    hmb_env.sim_build(hmb_env.TOP_NAME, "hmb_tb_top", SOURCES, FILE_LISTS)
-    label = "power_on_initial_state_%d" % seed
-    total, failed = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", __name__,
-                                    "power_on_initial_state", seed=seed, label=label)
-    log = hmb_env.sim_log(hmb_env.TOP_NAME, label)
-    assert total == 1 and failed == 0, "power-on failed on initial-state seed %d\n%s" % (
-        seed, hmb_env.failure_text(log))
+    failures = initial_state_runs("power_on_initial_state", STATE_SEEDS)
+    assert not failures, "\n".join(failures)
+
+
+def test_tap_first_access():
+    """tap_first_access on several random initial states."""
+    failures = initial_state_runs("tap_first_access", TAP_SEEDS)
+    assert not failures, "\n".join(failures)
 
 
 def soak_main(first, count):
