@@ -93,6 +93,7 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make elab` | Yosys elaboration of every build, fails on any latch, loop, undriven or multiply driven net |
 | `make test` | every unit bench and top-level test (`python -m pytest dv`) |
 | `make nrr` | the 20,000-map normalized repair rate run |
+| `make soak` | the random regression on `SOAK_SEEDS` further seeds (32 by default), outside CI |
 | `make mutants` | the whole mutant table (deliberate test bugs), each mutant against its test |
 | `make mutants-ci` | the mutants with a kill on record |
 | `make mutants-proofs` | the eqy equivalence proofs of the surviving mutants |
@@ -109,7 +110,7 @@ the test build unless stated otherwise, with the RTL of this release.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | 15 cycles worst (collar 11, distance 6, read latency 3, ENABLE written last), 8 to 15 over the 16 collars, with microcode, ENABLE or BUDGET written just before CMD | `make test` (`test_top[march_c_every_collar]`, `test_top[march_c_full_depth]`) |
-| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 284 cycles worst, 15 memories at the top level | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`) |
+| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 284 cycles worst, 15 memories at the top level; 25 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`, `test_stress[stuck_columns]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
 | Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse[fuse_power_on_load]`) |
 | Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,318 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
@@ -180,10 +181,14 @@ Each line gives an open item and its reason.
 - The flow's slang front end drives undriven interface-array elements to a constant before flattening, which silently removed the RA1 slices in the first synthesis run. `syn/canonicalize.tcl` deletes those drivers, and the synthesis summary fails on any driver-driver conflict.
 - A CI run took 3,411 s on a clean clone (test 2,722 s, coverage 3,363 s, mutants-ci 2,756 s, in parallel on 8 cores), over the half-hour aim. Each top-level Verilator model costs several minutes to build, and coverage builds its own four models.
 - Mutant M35 (the fail log's run flag set in reset) survives. It is equivalent only under a property of the test bus lane that the eqy wrapper does not yet assume, and both waivers are taken by M04 and M18 in RA2, whose eqy runs did not finish partitioning. M03 and M12 (register file write mask and ENABLE decode) have not been run.
-- Several cover points have bins that no test hits: `diag.stop.read_lat_x_distance` (4 of 21), `diag.stop.kind_x_n` (13 of 30), `diag.stop.distance` (3 of 7), `diag.scenario.kind_x_n` (16 of 30), `diag.scenario.n` (3 of 5), `diag.stop.kind` (4 of 6), `diag.stop.n` (4 of 5), `fuse.status.bad` (2 of 4), `top.fault.space` (2 of 3), `top.memory.status_x_command` (8 of 14) and `top.command.opcode_x_busy` (31 of 32).
+- `make coverage` has not been run with `test_random` and `test_stress` in its list. Their own cover point files hit every bin of `top.command.opcode_x_busy`, `top.memory.status_x_command`, `top.fault.space`, `fuse.status.bad`, `diag.stop.read_lat_x_distance`, `diag.stop.distance`, `diag.stop.kind` and `diag.stop.n`, and every bin of `diag.stop.kind_x_n`, `diag.scenario.kind_x_n` and `diag.scenario.n` except the aimed stops with STOP_N of 15 or less at boundaries, reversals, loops and pauses and the review and last-read cases with n = 1 and 3 to 15, which `test_diag` hit in the last `make coverage`. The bins that cannot be reached are left out of the crosses with their reasons in the verification plan (section 6).
 - Branch arms are counted once per source line and arm, taken when any instance in any build took it, as lines are. Counted per elaborated module version, as Verilator writes them, the 256-collar load build's copies of the collar and scheduler bring the branch figure to 77.1% (measured on the working tree before this release).
 - The TAP crossing's "each request is accepted once" is proved by `make formal` but has no concurrent assertion in simulation.
 - An RRF_CMD register write is stored as written (interface specification 11.1). A spare written there with a row or IO beyond its memory is applied through the low address bits of the chain image, so software must keep such addresses in range. FUSE_PROG never programs such a spare.
 - The test build covers every distance and every read latency, and distance 6 with all three latencies, but not all 21 pairs.
+- `test_random[rrf_write_beyond_memory]` fails. An RRF_CMD write whose spare names the row or IO just beyond its memory is stored and sets no ERROR.CMD, where the interface specification (11.1) requires it to be refused with ERROR.CMD and to leave the word unchanged.
+- `test_random.py::test_power_on_initial_state` fails on initial-state seeds 103 and 106, as do `make soak` seeds 103 and 106. With those random initial states the simulation stops on the first clock edge, before any reset, on `a_window_max` of the address generator's checker, because the checker is not held off until the first reset and the initial window count can exceed 48.
+- `test_random.py::test_tap_first_access` fails on initial-state seeds 102 and 108. With the simulator's random initial state from seeds 102 and 108, the first REG_ACCESS write after power-on is still not READY after 40 scans, while seeds 1 and 101 complete it. The outcome follows the initial state, not the stimulus, which points to state on the TAP access path that the resets do not set. `make soak` seeds 102 and 108 fail the same way at their first TAP access. The CI runs every other test on seed 1.
+- `test_stress[every_read_fails]` fails on the March C overhead of section 6.5 of the interface specification. With eight memories started by one REPAIR, memories start one cycle apart in collar order, and collar 6 (distance 6, the seventh memory) issues its last OP 18 cycles after 11N from the command, over the 16 cycles. The other seven memories take 6 to 16 cycles. Section 6.5 states the figure for one memory, and the single-memory figure is met (`march_c_every_collar`).
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
