@@ -1,0 +1,18 @@
+# =============================================================================
+# gls.mk : gate-level test of the synthesized pnr netlist
+# =============================================================================
+
+GLS_OUT     := $(BUILD_DIR)/synth/results/asap7/hmb_pnr/base/1_2_yosys.v
+GLS_NETLIST ?= $(GLS_OUT)
+GLS_MODELS  ?=
+
+.PHONY: gls
+
+# Outside CI. The netlist comes from synth-pnr unless GLS_NETLIST names one.
+gls: $(GLS_NETLIST)
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+	$(PYTHON) dv/gls/run.py --netlist $(GLS_NETLIST) --out $(BUILD_DIR)/gls \
+		$(if $(strip $(GLS_MODELS)),--models $(GLS_MODELS))
+
+$(GLS_OUT):
+	$(MAKE) synth-pnr

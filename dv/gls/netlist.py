@@ -1,0 +1,116 @@
+# =============================================================================
+# netlist.py : driver trace through a Yosys gate netlist
+# =============================================================================
+
+import collections
+import os
+import pathlib
+import re
+
+CELL_FOLDER = pathlib.Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" / "stdcell"
+SEQUENTIAL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fake)")
+NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
+NET = re.compile(r"(%s)\s*(?:\[(\d+)\])?" % NAME)
+INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(%s)\s*\((.*?)\);" % NAME, re.S | re.M)
+PIN = re.compile(r"\.(\w+)\(\s*([^()]*?)\s*\)")
+ASSIGN = re.compile(r"^\s*assign\s+(.+?)\s*=\s*(.+?)\s*;", re.M)
+
+
+def _net(text):
+    """(name, bit) of a single-bit net expression, or None for a constant."""
+    text = text.strip()
+    if not text or text[0].isdigit() or text.startswith("'"):
+        return None
+    found = NET.fullmatch(text)
+    if not found:
+        return None
+    return found.group(1), int(found.group(2)) if found.group(2) is not None else None
+
+
+def output_pins(paths):
+    """Output pin names of every module in the model files."""
+    result = {}
+    for path in paths:
+        text = pathlib.Path(path).read_text(errors="replace")
+        for module, body in re.findall(r"^\s*module\s+(\w+)(.*?)endmodule", text, re.S | re.M):
+            pins = set()
+            for line in re.findall(r"^\s*output\s+(?:reg\s+|wire\s+)?(?:\[[^\]]*\]\s*)?([^;]+);",
+                                   body, re.M):
+                pins.update(item.strip() for item in line.split(",") if item.strip())
+            result[module] = pins
+    return result
+
+
+class Netlist:
+    """Drivers of the nets of one flat netlist module."""
+
+    def __init__(self, path, models=None):
+        text = pathlib.Path(path).read_text()
+        if models is None:
+            models = sorted(CELL_FOLDER.glob("*RVT*.v"))
+        outputs = output_pins(models)
+        self.driver = {}
+        self.inputs = collections.defaultdict(list)
+        self.kind = {}
+        for kind, name, body in INSTANCE.findall(text):
+            if kind in ("module", "assign"):
+                continue
+            self.kind[name] = kind
+            for pin, expr in PIN.findall(body):
+                net = _net(expr)
+                if net is None:
+                    continue
+                if pin in outputs.get(kind, ()) or (kind.startswith("fake") and "out" in pin):
+                    self.driver[net] = (name, kind, pin)
+                else:
+                    self.inputs[name].append((pin, net))
+        self.alias = {}
+        for left, right in ASSIGN.findall(text):
+            left_net, right_net = _net(left), _net(right)
+            if left_net is not None:
+                self.alias[left_net] = right_net
+
+    def flops_behind(self, port, bit, limit=8):
+        """Flops and macros in the fan-in cone of port[bit], nearest first,
+        as (instance, kind, pin, depth), and the number of gates passed."""
+        start = (port, bit)
+        if start not in self.driver and start not in self.alias:
+            start = (port, None)
+        queue = collections.deque([(start, 0)])
+        seen = {start}
+        found = []
+        gates = 0
+        while queue and len(found) < limit:
+            net, depth = queue.popleft()
+            while net in self.alias and net not in self.driver:
+                net = self.alias[net]
+                if net is None:
+                    break
+            if net is None or net not in self.driver:
+                continue
+            name, kind, pin = self.driver[net]
+            if SEQUENTIAL.match(kind):
+                found.append((name, kind, pin, depth))
+                continue
+            gates += 1
+            for _, source in self.inputs[name]:
+                if source not in seen:
+                    seen.add(source)
+                    queue.append((source, depth + 1))
+        return found, gates
+
+    def trace(self, top, port, bit, limit=8):
+        """Text naming the flops that drive port[bit], with their simulated
+        output where the simulator gives it."""
+        found, gates = self.flops_behind(port, bit, limit)
+        if not found:
+            return "%s[%d]: no flop found behind it in the netlist" % (port, bit)
+        lines = ["%s[%d] is driven through %d gates from:" % (port, bit, gates)]
+        for name, kind, pin, depth in found:
+            value = "?"
+            try:
+                value = str(top[name.lstrip("\\")][pin].value)
+            except Exception:
+                pass
+            lines.append("  %s (%s) %s=%s, %d gates away" % (name, kind, pin, value, depth))
+        return "\n".join(lines)

@@ -1,0 +1,170 @@
+#!/usr/bin/env python3
+# =============================================================================
+# run.py : build and run the netlist test under Icarus
+# =============================================================================
+
+import argparse
+import os
+import pathlib
+import re
+import sys
+import time
+from xml.etree import ElementTree
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+GLS = ROOT / "dv" / "gls"
+for folder in (GLS, ROOT / "dv" / "tests", ROOT / "dv" / "model"):
+    sys.path.insert(0, str(folder))
+
+from hmb_model import BUILDS, build_descriptors  # noqa: E402
+
+TOP = "hmb_gls_top"
+TEST_MODULE = "gls_top"
+FAULT_W = 67
+HARNESS = [
+    ROOT / "dv" / "tb" / "hmb_efuse_model.sv",
+    GLS / "hmb_gls_sram.sv",
+    GLS / "hmb_gls_top.sv",
+]
+
+
+# =============================================================================
+# Sources
+# =============================================================================
+def cell_models(flow_home):
+    folder = pathlib.Path(flow_home) / "platforms" / "asap7" / "verilog" / "stdcell"
+    files = sorted(folder.glob("*RVT*.v")) + [folder / "empty.v"]
+    missing = [str(path) for path in files if not path.exists()]
+    if missing or len(files) < 2:
+        raise SystemExit("ASAP7 cell models not found in %s" % folder)
+    return files
+
+
+def defined_modules(paths):
+    names = set()
+    for path in paths:
+        names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(errors="replace"), re.M))
+    return names
+
+
+def instantiated_types(netlist):
+    """Cell and macro types instantiated in the netlist."""
+    text = netlist.read_text()
+    return set(re.findall(r"^\s*([A-Za-z_]\w*)\s+(?:\\\S+|[A-Za-z_]\w*)\s*\(", text, re.M)) - {
+        "module", "input", "output", "wire", "assign", "inout", "reg"}
+
+
+def parameters(build):
+    """Widths and descriptor columns of the harness, from the reference model."""
+    descs = build_descriptors(build)
+    table = BUILDS[build]
+
+    def column(values, width):
+        value = 0
+        for index, item in enumerate(values):
+            assert 0 <= item < (1 << width)
+            value |= item << (index * width)
+        return "%d'h%x" % (width * len(values), value)
+
+    words = max(desc.words for desc in descs)
+    return {
+        "NUM_COLLARS": len(descs),
+        "PORT_AW": max(1, (words - 1).bit_length()),
+        "PORT_DW": max(desc.width for desc in descs),
+        "FUSE_AW": max(1, (table["fuse_records"] - 1).bit_length()),
+        "FUSE_RECORDS": table["fuse_records"],
+        "FAULT_W": FAULT_W,
+        "ROWS_TABLE": column([desc.rows for desc in descs], 16),
+        "MUX_LOG2_TABLE": column([desc.mux_log2 for desc in descs], 4),
+        "WIDTH_TABLE": column([desc.width for desc in descs], 8),
+        "READ_LAT_TABLE": column([desc.read_lat for desc in descs], 2),
+        "SPARE_ROWS_TABLE": column([desc.spare_rows for desc in descs], 3),
+        "SPARE_COLS_TABLE": column([desc.spare_cols for desc in descs], 3),
+    }
+
+
+# =============================================================================
+# Run
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--netlist", required=True, type=pathlib.Path)
+    parser.add_argument("--build", default="pnr")
+    parser.add_argument("--out", default=ROOT / "build" / "gls", type=pathlib.Path)
+    parser.add_argument("--models", nargs="*", default=[], type=pathlib.Path,
+                        help="simulation models of the macros in the netlist")
+    args = parser.parse_args()
+
+    flow_home = os.environ.get("FLOW_HOME")
+    if not flow_home:
+        raise SystemExit("FLOW_HOME must name the OpenROAD flow")
+    netlist = args.netlist.resolve()
+    if not netlist.exists():
+        raise SystemExit("netlist %s not found" % netlist)
+
+    # every instantiated type needs a model
+    cells = cell_models(flow_home)
+    models = [path.resolve() for path in args.models]
+    sources = cells + models + HARNESS + [netlist]
+    undefined = sorted(instantiated_types(netlist) - defined_modules(sources))
+    if undefined:
+        raise SystemExit("no simulation model for %s" % ", ".join(undefined))
+    macros = sorted(name for name in instantiated_types(netlist) if name.startswith("fake"))
+    print("gls: netlist %s, macros: %s" % (netlist.name, ", ".join(macros) or "none"))
+
+    from cocotb_tools.runner import get_runner
+
+    out = args.out.resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    runner = get_runner("icarus")
+    start = time.monotonic()
+    runner.build(
+        sources=[str(path) for path in sources],
+        hdl_toplevel=TOP,
+        parameters=parameters(args.build),
+        timescale=("1ns", "1ps"),
+        build_dir=str(out / "sim"),
+        always=True,
+        log_file=str(out / "build.log"),
+    )
+    built = time.monotonic()
+    results = out / "results.xml"
+    results.unlink(missing_ok=True)
+    try:
+        runner.test(
+            hdl_toplevel=TOP,
+            hdl_toplevel_lang="verilog",
+            test_module=TEST_MODULE,
+            build_dir=str(out / "sim"),
+            test_dir=str(out),
+            results_xml=str(results),
+            extra_env={"HMB_GLS_NETLIST": str(netlist)},
+            log_file=str(out / "sim.log"),
+        )
+    except (SystemExit, RuntimeError):
+        pass
+    done = time.monotonic()
+
+    # a missing result, a skipped test or no test at all is a failure
+    tests, failures = 0, 0
+    if results.exists():
+        for case in ElementTree.parse(results).iter("testcase"):
+            tests += 1
+            if case.find("failure") is not None or case.find("error") is not None or \
+                    case.find("skipped") is not None:
+                failures += 1
+    log = (out / "sim.log").read_text(errors="replace") if (out / "sim.log").exists() else ""
+    for line in log.splitlines():
+        if line.startswith("GLS ") or "unknown output" in line or "AssertionError" in line:
+            print("gls: " + line.strip())
+    print("gls: build %.0f s, simulation %.0f s, total %.0f s, log %s" % (
+        built - start, done - built, done - start, out / "sim.log"))
+    if tests == 0 or failures:
+        print("gls: FAIL (%d of %d tests failed or did not run)" % (failures or 1, tests))
+        return 1
+    print("gls: PASS (%d of %d tests)" % (tests, tests))
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
