@@ -6,7 +6,7 @@ import os
 import time
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge
 
 import hmb_env
 from hmb_env import (FAIL, ID_VALUE, NOT_TESTED, REG, REPAIRED, ST_BUSY,
@@ -19,6 +19,7 @@ from test_top import check_remap, expect_status, final_checks
 BUILD = "pnr"
 FUSE_STATUS = 0x1E0
 WATCHDOG_US = 200
+POWER_ON_LIMIT = 1000
 
 # Two collars of different distance and read latency, one stuck-at each
 COLLARS = {
@@ -175,6 +176,15 @@ class XMonitor:
 # =============================================================================
 # Test
 # =============================================================================
+async def progress(env, every=500):
+    """Simulated cycles and rate, logged as the run goes."""
+    start = time.monotonic()
+    while True:
+        await ClockCycles(env.dut.clk, every)
+        seconds = time.monotonic() - start
+        env.log.info("progress: %d cycles, %.1f cycles/s", env.cycle, env.cycle / max(seconds, 1e-9))
+
+
 async def fuse_checks(env):
     """Power-on state with a blank fuse array."""
     dut = env.dut
@@ -182,6 +192,24 @@ async def fuse_checks(env):
         "eFuse model saw %d protocol errors" % int(dut.efuse_errors.value)
     word = await env.read(FUSE_STATUS)
     assert word == 0, "FUSE_STATUS %#x with a blank array, expected NEXT 0 and BAD 0" % word
+
+
+async def power_on(env):
+    """Cycles until the busy port falls after reset. The chain load of the
+    pnr build shifts at most 248 bits, so the power-on sequence has ended
+    long before the limit."""
+    dut = env.dut
+    start = env.cycle
+    while int(dut.busy.value):
+        await FallingEdge(dut.clk)
+        if env.cycle - start >= POWER_ON_LIMIT:
+            status = await env.status()
+            error = await env.read(REG["ERROR"])
+            raise AssertionError("busy still high %d cycles after reset, repair_done %d, "
+                                 "STATUS %#x, ERROR %#x" % (env.cycle - start,
+                                                            int(dut.repair_done.value),
+                                                            status, error))
+    return env.cycle - start
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -194,6 +222,7 @@ async def repair_two_collars(dut):
     dut.efuse_peek_addr.value = 0
     monitor = XMonitor(env, os.environ["HMB_GLS_NETLIST"])
     cocotb.start_soon(monitor.run())
+    cocotb.start_soon(progress(env))
 
     # reset and power-on
     await env.start()
@@ -201,8 +230,8 @@ async def repair_two_collars(dut):
     assert waits >= 1, "APB transfer completed without a wait state"
     assert status & ST_BUSY, "STATUS.BUSY low during power-on"
     assert not status & ST_REPAIR_DONE, "STATUS.REPAIR_DONE set right after reset"
-    cycles = await env.power_on()
-    env.log.info("power-on: repair_done and idle %d cycles after reset", cycles)
+    cycles = await power_on(env)
+    env.log.info("power-on: busy low %d cycles after reset", cycles)
     status = await env.status()
     assert status == ST_REPAIR_DONE | ST_RRF_READY, "STATUS %#x after power-on" % status
     assert int(dut.busy.value) == 0, "busy port high after power-on"

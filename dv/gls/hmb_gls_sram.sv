@@ -161,10 +161,13 @@ module hmb_gls_sram #(
     port_word = noise_q & ~UNUSED;
 
     // Only stuck-at faults are modelled, so any other kind counts as an error.
+    // The clear also drops the errors of the cycles before the first reset
+    // edge, in which every flop of the netlist is still unknown.
     if (fault_clear) begin
       for (int i = 0; i < FAULTS; i++) begin
         table_q[i] <= '0;
       end
+      errors_q <= '0;
     end else if (fault_we) begin
       table_q[fault_index] <= fault_data;
       if (fault_data[F_KIND_LSB+:3] != KIND_SA0 && fault_data[F_KIND_LSB+:3] != KIND_SA1) begin
@@ -197,7 +200,7 @@ module hmb_gls_sram #(
           port_word = cell_to_port(stuck(word, cells[word]));
         end
       end
-    end else if (req !== 1'b0) begin
+    end else if (req !== 1'b0 && !fault_clear) begin
       errors_q <= errors_q + 8'd1;
       $display("%m: unknown request");
     end

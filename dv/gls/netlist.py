@@ -70,9 +70,11 @@ class Netlist:
             if left_net is not None:
                 self.alias[left_net] = right_net
 
-    def flops_behind(self, port, bit, limit=8):
+    def flops_behind(self, port, bit, value=None, limit=8):
         """Flops and macros in the fan-in cone of port[bit], nearest first,
-        as (instance, kind, pin, depth), and the number of gates passed."""
+        as (instance, kind, pin, net, depth), and the number of gates passed.
+        With value (net -> '0', '1', 'x', 'z' or None), only unknown or
+        unreadable nets are followed."""
         start = (port, bit)
         if start not in self.driver and start not in self.alias:
             start = (port, None)
@@ -90,27 +92,37 @@ class Netlist:
                 continue
             name, kind, pin = self.driver[net]
             if SEQUENTIAL.match(kind):
-                found.append((name, kind, pin, depth))
+                found.append((name, kind, pin, net, depth))
                 continue
             gates += 1
             for _, source in self.inputs[name]:
-                if source not in seen:
-                    seen.add(source)
-                    queue.append((source, depth + 1))
+                if source in seen:
+                    continue
+                seen.add(source)
+                if value is not None and value(source) in ("0", "1"):
+                    continue
+                queue.append((source, depth + 1))
         return found, gates
 
     def trace(self, top, port, bit, limit=8):
-        """Text naming the flops that drive port[bit], with their simulated
-        output where the simulator gives it."""
-        found, gates = self.flops_behind(port, bit, limit)
+        """Text naming the flops that drive port[bit] through unknown nets,
+        with their simulated values."""
+
+        def value(net):
+            name, index = net
+            # an escaped name is looked up with its closing space
+            key = name + " " if name.startswith("\\") else name
+            try:
+                bits = str(top[key].value)[::-1]
+                return bits[index or 0].lower()
+            except Exception:
+                return None
+
+        found, gates = self.flops_behind(port, bit, value, limit)
         if not found:
             return "%s[%d]: no flop found behind it in the netlist" % (port, bit)
-        lines = ["%s[%d] is driven through %d gates from:" % (port, bit, gates)]
-        for name, kind, pin, depth in found:
-            value = "?"
-            try:
-                value = str(top[name.lstrip("\\")][pin].value)
-            except Exception:
-                pass
-            lines.append("  %s (%s) %s=%s, %d gates away" % (name, kind, pin, value, depth))
+        lines = ["%s[%d] is driven through %d gates on unknown nets from:" % (port, bit, gates)]
+        for name, kind, pin, net, depth in found:
+            lines.append("  %s (%s) %s=%s, %d gates away" % (
+                name, kind, pin, value(net) or "?", depth))
         return "\n".join(lines)

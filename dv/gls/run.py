@@ -21,6 +21,8 @@ from hmb_model import BUILDS, build_descriptors  # noqa: E402
 TOP = "hmb_gls_top"
 TEST_MODULE = "gls_top"
 FAULT_W = 67
+# Macro models are looked up in these folders, in order, unless given
+MODEL_FOLDERS = [ROOT / "rtl" / "common", ROOT / "dv" / "tb", GLS]
 HARNESS = [
     ROOT / "dv" / "tb" / "hmb_efuse_model.sv",
     GLS / "hmb_gls_sram.sv",
@@ -45,6 +47,27 @@ def defined_modules(paths):
     for path in paths:
         names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(errors="replace"), re.M))
     return names
+
+
+def macro_models(needed, given):
+    """Model files for the types in needed: the given files first, then the
+    first file in MODEL_FOLDERS that defines a type still missing."""
+    chosen = list(given)
+    defined = defined_modules(chosen)
+    for name in sorted(needed):
+        if name in defined:
+            continue
+        for folder in MODEL_FOLDERS:
+            paths = [path for path in sorted(folder.glob("*.v")) + sorted(folder.glob("*.sv"))
+                     if name in defined_modules([path])]
+            if paths:
+                clash = defined_modules(paths[:1]) & defined
+                if clash:
+                    raise SystemExit("%s defines %s again" % (paths[0], ", ".join(sorted(clash))))
+                chosen.append(paths[0])
+                defined |= defined_modules(paths[:1])
+                break
+    return chosen
 
 
 def instantiated_types(netlist):
@@ -86,6 +109,28 @@ def parameters(build):
 # =============================================================================
 # Run
 # =============================================================================
+def run_rtl(build):
+    """The test on the RTL testbench top, a reference for the test itself."""
+    import hmb_env
+
+    name = "gls_rtl_%s" % build
+    start = time.monotonic()
+    hmb_env.sim_build(name, "hmb_tb_top", hmb_env.TOP_SOURCES, ["rtl/hmb_%s.f" % build])
+    tests, failures = hmb_env.sim_run(name, "hmb_tb_top", TEST_MODULE, label="rtl",
+                                      extra_env={"HMB_GLS_NETLIST": ""})
+    log = hmb_env.sim_log(name, "rtl")
+    for line in log.splitlines():
+        if line.startswith("GLS ") or "AssertionError" in line:
+            print("gls rtl: " + line.strip())
+    print("gls rtl: %.0f s, log %s" % (time.monotonic() - start,
+                                      hmb_env.build_dir(name) / "run_rtl" / "sim.log"))
+    if tests == 0 or failures:
+        print("gls rtl: FAIL")
+        return 1
+    print("gls rtl: PASS")
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--netlist", required=True, type=pathlib.Path)
@@ -93,7 +138,11 @@ def main():
     parser.add_argument("--out", default=ROOT / "build" / "gls", type=pathlib.Path)
     parser.add_argument("--models", nargs="*", default=[], type=pathlib.Path,
                         help="simulation models of the macros in the netlist")
+    parser.add_argument("--rtl", action="store_true",
+                        help="run the same test on the build's RTL under Verilator")
     args = parser.parse_args()
+    if args.rtl:
+        return run_rtl(args.build)
 
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
@@ -104,13 +153,18 @@ def main():
 
     # every instantiated type needs a model
     cells = cell_models(flow_home)
-    models = [path.resolve() for path in args.models]
+    types = instantiated_types(netlist)
+    models = macro_models(types - defined_modules(cells + HARNESS),
+                          [path.resolve() for path in args.models])
     sources = cells + models + HARNESS + [netlist]
-    undefined = sorted(instantiated_types(netlist) - defined_modules(sources))
+    undefined = sorted(types - defined_modules(sources))
     if undefined:
         raise SystemExit("no simulation model for %s" % ", ".join(undefined))
-    macros = sorted(name for name in instantiated_types(netlist) if name.startswith("fake"))
-    print("gls: netlist %s, macros: %s" % (netlist.name, ", ".join(macros) or "none"))
+    macros = sorted(name for name in types if name.startswith("fake"))
+    print("gls: netlist %s, macros: %s, models: %s" % (
+        netlist, ", ".join(macros) or "none",
+        ", ".join(str(path.relative_to(ROOT)) if ROOT in path.parents else str(path)
+                  for path in models) or "none"))
 
     from cocotb_tools.runner import get_runner
 
