@@ -6,13 +6,17 @@ GLS_OUT     := $(BUILD_DIR)/synth/results/asap7/hmb_pnr/base/1_2_yosys.v
 GLS_NETLIST ?= $(GLS_OUT)
 GLS_MODELS  ?=
 
-.PHONY: gls
+.PHONY: gls gls-rtl
 
 # Outside CI. The netlist comes from synth-pnr unless GLS_NETLIST names one.
 gls: $(GLS_NETLIST)
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
 	$(PYTHON) dv/gls/run.py --netlist $(GLS_NETLIST) --out $(BUILD_DIR)/gls \
 		$(if $(strip $(GLS_MODELS)),--models $(GLS_MODELS))
+
+# the same test on the pnr RTL under Verilator, as a check of the test
+gls-rtl:
+	$(PYTHON) dv/gls/run.py --rtl
 
 $(GLS_OUT):
 	$(MAKE) synth-pnr

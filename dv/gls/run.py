@@ -133,7 +133,7 @@ def run_rtl(build):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--netlist", required=True, type=pathlib.Path)
+    parser.add_argument("--netlist", type=pathlib.Path)
     parser.add_argument("--build", default="pnr")
     parser.add_argument("--out", default=ROOT / "build" / "gls", type=pathlib.Path)
     parser.add_argument("--models", nargs="*", default=[], type=pathlib.Path,
@@ -144,6 +144,8 @@ def main():
     if args.rtl:
         return run_rtl(args.build)
 
+    if args.netlist is None:
+        parser.error("--netlist is required without --rtl")
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         raise SystemExit("FLOW_HOME must name the OpenROAD flow")
