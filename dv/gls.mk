@@ -6,13 +6,20 @@ GLS_OUT     := $(BUILD_DIR)/synth/results/asap7/hmb_pnr/base/1_2_yosys.v
 GLS_NETLIST ?= $(GLS_OUT)
 GLS_MODELS  ?=
 
-.PHONY: gls gls-rtl
+.PHONY: gls gls-rtl gls-xcheck
 
 # Outside CI. The netlist comes from synth-pnr unless GLS_NETLIST names one.
 gls: $(GLS_NETLIST)
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
 	$(PYTHON) dv/gls/run.py --netlist $(GLS_NETLIST) --out $(BUILD_DIR)/gls \
 		$(if $(strip $(GLS_MODELS)),--models $(GLS_MODELS))
+
+# A copy of the netlist with the flop behind pready loading x, which the X
+# check must catch and trace to that flop.
+gls-xcheck: $(GLS_NETLIST)
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+	$(PYTHON) dv/gls/run.py --netlist $(GLS_NETLIST) --out $(BUILD_DIR)/gls_xcheck \
+		--plant-x pready $(if $(strip $(GLS_MODELS)),--models $(GLS_MODELS))
 
 # the same test on the pnr RTL under Verilator, as a check of the test
 gls-rtl:

@@ -70,11 +70,12 @@ class Netlist:
             if left_net is not None:
                 self.alias[left_net] = right_net
 
-    def flops_behind(self, port, bit, value=None, limit=8):
+    def flops_behind(self, port, bit, value=None, limit=8, max_nets=3000):
         """Flops and macros in the fan-in cone of port[bit], nearest first,
         as (instance, kind, pin, net, depth), and the number of gates passed.
         With value (net -> '0', '1', 'x', 'z' or None), only unknown or
-        unreadable nets are followed."""
+        unreadable nets are followed. Simulator lookups are slow on a large
+        netlist, so the search stops after max_nets nets."""
         start = (port, bit)
         if start not in self.driver and start not in self.alias:
             start = (port, None)
@@ -82,7 +83,7 @@ class Netlist:
         seen = {start}
         found = []
         gates = 0
-        while queue and len(found) < limit:
+        while queue and len(found) < limit and len(seen) < max_nets:
             net, depth = queue.popleft()
             while net in self.alias and net not in self.driver:
                 net = self.alias[net]

@@ -106,6 +106,25 @@ def parameters(build):
     }
 
 
+def plant_x(netlist, port, out):
+    """Copy of the netlist whose flop nearest to port[0] loads x; returns the
+    copy and the flop's instance name."""
+    from netlist import Netlist
+
+    found, _ = Netlist(netlist).flops_behind(port, 0, limit=1)
+    if not found:
+        raise SystemExit("no flop behind %s in %s" % (port, netlist))
+    name = found[0][0]
+    text = netlist.read_text()
+    start = text.index(name + " ")
+    end = text.index(");", start)
+    body = re.sub(r"\.D\([^()]*\)", ".D(1'bx)", text[start:end], count=1)
+    copy = out / ("%s_x.v" % port)
+    out.mkdir(parents=True, exist_ok=True)
+    copy.write_text(text[:start] + body + text[end:])
+    return copy, name
+
+
 # =============================================================================
 # Run
 # =============================================================================
@@ -138,6 +157,9 @@ def main():
     parser.add_argument("--out", default=ROOT / "build" / "gls", type=pathlib.Path)
     parser.add_argument("--models", nargs="*", default=[], type=pathlib.Path,
                         help="simulation models of the macros in the netlist")
+    parser.add_argument("--plant-x", metavar="PORT",
+                        help="tie the D input of the flop nearest to PORT[0] to x in a copy of "
+                             "the netlist, and pass only when the X check names PORT and that flop")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same test on the build's RTL under Verilator")
     args = parser.parse_args()
@@ -152,6 +174,10 @@ def main():
     netlist = args.netlist.resolve()
     if not netlist.exists():
         raise SystemExit("netlist %s not found" % netlist)
+    planted = None
+    if args.plant_x:
+        netlist, planted = plant_x(netlist, args.plant_x, args.out.resolve())
+        print("gls: %s loads x in %s" % (planted, netlist))
 
     # every instantiated type needs a model
     cells = cell_models(flow_home)
@@ -210,11 +236,26 @@ def main():
                     case.find("skipped") is not None:
                 failures += 1
     log = (out / "sim.log").read_text(errors="replace") if (out / "sim.log").exists() else ""
-    for line in log.splitlines():
-        if line.startswith("GLS ") or "unknown output" in line or "AssertionError" in line:
+    lines = log.splitlines()
+    first = next((i for i, line in enumerate(lines) if "AssertionError: " in line), None)
+    if first is not None:
+        # the first failing check and the indented lines that continue it
+        print("gls: " + lines[first].strip())
+        for line in lines[first + 1:]:
+            if not line.startswith(" " * 40) or "**" in line:
+                break
+            print("gls:   " + line.strip())
+    for line in lines:
+        if line.startswith("GLS "):
             print("gls: " + line.strip())
     print("gls: build %.0f s, simulation %.0f s, total %.0f s, log %s" % (
         built - start, done - built, done - start, out / "sim.log"))
+    if planted:
+        # the planted x must be caught by the X check and traced to its flop
+        want = "unknown output: %s bit 0" % args.plant_x
+        caught = tests == 1 and failures == 1 and want in log and planted in log
+        print("gls: planted x %s" % ("caught and traced" if caught else "NOT caught"))
+        return 0 if caught else 1
     if tests == 0 or failures:
         print("gls: FAIL (%d of %d tests failed or did not run)" % (failures or 1, tests))
         return 1
