@@ -90,8 +90,8 @@ class XMonitor:
     """Checks every falling edge of clk that each output with a value defined
     by the interface specification is 0 or 1.
 
-    While rst_n is low (from the third rising edge on), only the outputs that
-    the specification defines during reset are checked. From the first cycle
+    While rst_n is low, after the second rising edge of clk, only the outputs
+    that the specification defines during reset are checked. From the first cycle
     with rst_n high, every control output is checked in every cycle, and the
     qualified outputs in the cycles where they carry a value.
     """
