@@ -10,21 +10,40 @@ import re
 CELL_FOLDER = pathlib.Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" / "stdcell"
 SEQUENTIAL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fake)")
 NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
-NET = re.compile(r"(%s)\s*(?:\[(\d+)\])?" % NAME)
+NET = re.compile(r"(%s)\s*(?:\[(\d+)(?::(\d+))?\])?" % NAME)
 INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(%s)\s*\((.*?)\);" % NAME, re.S | re.M)
 PIN = re.compile(r"\.(\w+)\(\s*([^()]*?)\s*\)")
 ASSIGN = re.compile(r"^\s*assign\s+(.+?)\s*=\s*(.+?)\s*;", re.M)
 
 
-def _net(text):
-    """(name, bit) of a single-bit net expression, or None for a constant."""
+def _nets(text):
+    """Single-bit nets of a connection, most significant first: a net, a
+    bit, a slice or a concatenation of them. A constant bit gives None."""
     text = text.strip()
+    if text.startswith("{") and text.endswith("}"):
+        result = []
+        for item in text[1:-1].split(","):
+            result += _nets(item)
+        return result
     if not text or text[0].isdigit() or text.startswith("'"):
-        return None
+        width = re.match(r"(\d+)'", text)
+        return [None] * (int(width.group(1)) if width else 1)
     found = NET.fullmatch(text)
     if not found:
-        return None
-    return found.group(1), int(found.group(2)) if found.group(2) is not None else None
+        return [None]
+    name, high, low = found.groups()
+    if high is None:
+        return [(name, None)]
+    if low is None:
+        return [(name, int(high))]
+    step = -1 if int(high) >= int(low) else 1
+    return [(name, bit) for bit in range(int(high), int(low) + step, step)]
+
+
+def _net(text):
+    """The net of a single-bit connection, or None."""
+    nets = _nets(text)
+    return nets[0] if len(nets) == 1 else None
 
 
 def output_pins(paths):
@@ -42,13 +61,20 @@ def output_pins(paths):
 
 
 class Netlist:
-    """Drivers of the nets of one flat netlist module."""
+    """Drivers of the nets of the top module of a netlist. Instances of the
+    netlist's own modules are end points of a trace, named by their pin."""
 
-    def __init__(self, path, models=None):
+    def __init__(self, path, models=None, top="hmb_top"):
         text = pathlib.Path(path).read_text()
         if models is None:
             models = sorted(CELL_FOLDER.glob("*RVT*.v"))
         outputs = output_pins(models)
+        own = output_pins([path])
+        outputs.update(own)
+        self.modules = set(own)
+        start = re.search(r"^\s*module\s+%s\b" % re.escape(top), text, re.M)
+        if start:
+            text = text[start.start():text.index("endmodule", start.start())]
         self.driver = {}
         self.inputs = collections.defaultdict(list)
         self.kind = {}
@@ -57,18 +83,21 @@ class Netlist:
                 continue
             self.kind[name] = kind
             for pin, expr in PIN.findall(body):
-                net = _net(expr)
-                if net is None:
-                    continue
-                if pin in outputs.get(kind, ()) or (kind.startswith("fake") and "out" in pin):
-                    self.driver[net] = (name, kind, pin)
-                else:
-                    self.inputs[name].append((pin, net))
+                nets = _nets(expr)
+                driving = pin in outputs.get(kind, ()) or (kind.startswith("fake") and "out" in pin)
+                for index, net in enumerate(nets):
+                    if net is None:
+                        continue
+                    if driving:
+                        self.driver[net] = (name, kind, "%s[%d]" % (pin, len(nets) - 1 - index)
+                                            if len(nets) > 1 else pin)
+                    else:
+                        self.inputs[name].append((pin, net))
         self.alias = {}
         for left, right in ASSIGN.findall(text):
-            left_net, right_net = _net(left), _net(right)
-            if left_net is not None:
-                self.alias[left_net] = right_net
+            for left_net, right_net in zip(_nets(left), _nets(right)):
+                if left_net is not None:
+                    self.alias[left_net] = right_net
 
     def flops_behind(self, port, bit, value=None, limit=8, max_nets=3000):
         """Flops and macros in the fan-in cone of port[bit], nearest first,
@@ -92,7 +121,7 @@ class Netlist:
             if net is None or net not in self.driver:
                 continue
             name, kind, pin = self.driver[net]
-            if SEQUENTIAL.match(kind):
+            if SEQUENTIAL.match(kind) or kind in self.modules:
                 found.append((name, kind, pin, net, depth))
                 continue
             gates += 1

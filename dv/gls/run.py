@@ -22,7 +22,8 @@ TOP = "hmb_gls_top"
 TEST_MODULE = "gls_top"
 FAULT_W = 67
 # Macro models are looked up in these folders, in order, unless given
-MODEL_FOLDERS = [ROOT / "rtl" / "common", ROOT / "dv" / "tb", GLS]
+MODEL_FOLDERS = [ROOT / "rtl" / "common" / "macros", ROOT / "rtl" / "common", ROOT / "dv" / "tb",
+                 GLS]
 HARNESS = [
     ROOT / "dv" / "tb" / "hmb_efuse_model.sv",
     GLS / "hmb_gls_sram.sv",
