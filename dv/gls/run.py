@@ -112,9 +112,10 @@ def plant_x(netlist, port, out):
     copy and the flop's instance name."""
     from netlist import Netlist
 
-    found, _ = Netlist(netlist).flops_behind(port, 0, limit=1)
-    if not found:
-        raise SystemExit("no flop behind %s in %s" % (port, netlist))
+    parsed = Netlist(netlist)
+    found, _ = parsed.flops_behind(port, 0, limit=1)
+    if not found or found[0][1] in parsed.modules:
+        raise SystemExit("no flop of the top module behind %s in %s" % (port, netlist))
     name = found[0][0]
     text = netlist.read_text()
     start = text.index(name + " ")
