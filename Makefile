@@ -103,3 +103,4 @@ clean:
 -include $(wildcard dv/*.mk)
 -include dv/formal/formal.mk
 -include syn/synth.mk
+-include syn/pnr.mk

@@ -2,7 +2,18 @@
 # hmb_top.sdc : clocks, port delays and clock crossing exceptions
 # =============================================================================
 
-current_design hmb_top
+# The SDC serves the whole design and every layout unit. A unit without a
+# clock or port named here skips it by name.
+proc hmb_ports_present { names } {
+  set found {}
+  foreach name $names {
+    set port [get_ports -quiet $name]
+    if { [llength $port] > 0 } {
+      lappend found $port
+    }
+  }
+  return $found
+}
 
 # -----------------------------------------------------------------------------
 # Clocks
@@ -11,8 +22,15 @@ current_design hmb_top
 set clk_period  2083
 set tck_period 20000
 
-create_clock -name clk -period $clk_period [get_ports clk]
-create_clock -name tck -period $tck_period [get_ports tck]
+set clocks {}
+if { [llength [hmb_ports_present clk]] > 0 } {
+  create_clock -name clk -period $clk_period [get_ports clk]
+  lappend clocks clk
+}
+if { [llength [hmb_ports_present tck]] > 0 } {
+  create_clock -name tck -period $tck_period [get_ports tck]
+  lappend clocks tck
+}
 
 # -----------------------------------------------------------------------------
 # Port delays
@@ -26,31 +44,44 @@ set tck_in_min   500
 set tck_out_max 6000
 set tck_out_min -500
 
-set tck_ports {trst_n tms tdi tdo tdo_en}
+# Every port but the clocks and the TAP pins belongs to clk.
+set tck_names   {trst_n tms tdi tdo tdo_en}
 set clk_inputs  {}
 set clk_outputs {}
 foreach port [all_inputs -no_clocks] {
-  if {[lsearch -exact $tck_ports [get_name $port]] < 0} {
+  if { [lsearch -exact $tck_names [get_name $port]] < 0 } {
     lappend clk_inputs $port
   }
 }
 foreach port [all_outputs] {
-  if {[lsearch -exact $tck_ports [get_name $port]] < 0} {
+  if { [lsearch -exact $tck_names [get_name $port]] < 0 } {
     lappend clk_outputs $port
   }
 }
-set tck_inputs  [get_ports {trst_n tms tdi}]
-set tck_outputs [get_ports {tdo tdo_en}]
+set tck_inputs  [hmb_ports_present {trst_n tms tdi}]
+set tck_outputs [hmb_ports_present {tdo tdo_en}]
 
-set_input_delay  -clock clk -max $clk_in_max  $clk_inputs
-set_input_delay  -clock clk -min $clk_in_min  $clk_inputs
-set_output_delay -clock clk -max $clk_out_max $clk_outputs
-set_output_delay -clock clk -min $clk_out_min $clk_outputs
+if { [lsearch -exact $clocks clk] >= 0 } {
+  if { [llength $clk_inputs] > 0 } {
+    set_input_delay -clock clk -max $clk_in_max $clk_inputs
+    set_input_delay -clock clk -min $clk_in_min $clk_inputs
+  }
+  if { [llength $clk_outputs] > 0 } {
+    set_output_delay -clock clk -max $clk_out_max $clk_outputs
+    set_output_delay -clock clk -min $clk_out_min $clk_outputs
+  }
+}
 
-set_input_delay  -clock tck -max $tck_in_max  $tck_inputs
-set_input_delay  -clock tck -min $tck_in_min  $tck_inputs
-set_output_delay -clock tck -max $tck_out_max $tck_outputs
-set_output_delay -clock tck -min $tck_out_min $tck_outputs
+if { [lsearch -exact $clocks tck] >= 0 } {
+  if { [llength $tck_inputs] > 0 } {
+    set_input_delay -clock tck -max $tck_in_max $tck_inputs
+    set_input_delay -clock tck -min $tck_in_min $tck_inputs
+  }
+  if { [llength $tck_outputs] > 0 } {
+    set_output_delay -clock tck -max $tck_out_max $tck_outputs
+    set_output_delay -clock tck -min $tck_out_min $tck_outputs
+  }
+}
 
 # -----------------------------------------------------------------------------
 # Clock crossing
@@ -69,7 +100,9 @@ if {[llength $sync_first] > 0} {
 # read data while the acknowledge is up. The far side samples them at least
 # two of its own cycles after the synchronized edge, so one clk period bounds
 # their skew with margin, and hold across the crossing is not checked.
-set_max_delay $clk_period -from [get_clocks tck] -to [get_clocks clk]
-set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks tck]
-set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
-set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+if { [lsearch -exact $clocks clk] >= 0 && [lsearch -exact $clocks tck] >= 0 } {
+  set_max_delay $clk_period -from [get_clocks tck] -to [get_clocks clk]
+  set_max_delay $clk_period -from [get_clocks clk] -to [get_clocks tck]
+  set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
+  set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
+}

@@ -1,0 +1,49 @@
+# =============================================================================
+# config.mk : OpenROAD flow configuration of one layout unit
+# =============================================================================
+
+# The platform, file list, macros and corners come from the synthesis
+# configuration. HMB_ROOT and HMB_UNIT are given on the command line, because
+# syn/config.mk derives its root from DESIGN_CONFIG.
+HMB_SYNTH := pnr
+include $(HMB_ROOT)/syn/config.mk
+
+# -----------------------------------------------------------------------------
+# Units
+# -----------------------------------------------------------------------------
+# unit   wrapper            parameters
+HMB_UNIT_ra1_0  = hmb_pnr_ra1      SLOT 0
+HMB_UNIT_ra1_1  = hmb_pnr_ra1      SLOT 1
+HMB_UNIT_ra2    = hmb_pnr_ra2
+HMB_UNIT_tbus   = hmb_pnr_tbus
+HMB_UNIT_sched  = hmb_pnr_sched
+HMB_UNIT_collar = hmb_pnr_collars
+HMB_UNIT_flog   = hmb_pnr_flog
+HMB_UNIT_seq    = hmb_pnr_seq
+HMB_UNIT_rrf    = hmb_pnr_rrf
+HMB_UNIT_rdist  = hmb_pnr_rdist
+HMB_UNIT_fuse   = hmb_pnr_fuse
+HMB_UNIT_access = hmb_pnr_access
+
+HMB_UNIT_SPEC = $(HMB_UNIT_$(HMB_UNIT))
+ifeq ($(strip $(HMB_UNIT_SPEC)),)
+  $(error HMB_UNIT must name a layout unit, not "$(HMB_UNIT)")
+endif
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export DESIGN_NAME        = $(firstword $(HMB_UNIT_SPEC))
+export DESIGN_NICKNAME    = hmb_pnr_$(HMB_UNIT)
+export VERILOG_FILES     += $(HMB_ROOT)/syn/pnr/$(DESIGN_NAME).sv
+export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SPEC))
+
+# -----------------------------------------------------------------------------
+# Timing repair
+# -----------------------------------------------------------------------------
+export HOLD_SLACK_MARGIN ?= 10
+
+# Hold buffers may reach this percentage of the instances (hold.tcl).
+export HMB_HOLD_BUFFER_PERCENT ?= 300
+export PRE_CTS_TCL             = $(HMB_ROOT)/syn/pnr/hold.tcl
+export PRE_GLOBAL_ROUTE_TCL    = $(HMB_ROOT)/syn/pnr/hold.tcl
