@@ -44,6 +44,6 @@ export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SP
 export HOLD_SLACK_MARGIN ?= 10
 
 # Hold buffers may reach this percentage of the instances (hold.tcl).
-export HMB_HOLD_BUFFER_PERCENT ?= 300
+export HMB_HOLD_BUFFER_PERCENT ?= 100
 export PRE_CTS_TCL             = $(HMB_ROOT)/syn/pnr/hold.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(HMB_ROOT)/syn/pnr/hold.tcl
