@@ -11,7 +11,8 @@ draws half of the mutants from each group. Each line's operator is chosen by
 the same seed from the operators that apply to it, in the fixed order of
 OPERATORS. Later draws only add rows: rows already in the table keep their id,
 and a new row takes the next id after the highest in the table. A later draw
-for units added since can be limited to their files with --only.
+for units added since can be limited to their files with --only, and to the
+lines changed since a commit with --since.
 """
 
 import argparse
@@ -27,7 +28,7 @@ import tempfile
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
 UNITS = ["collar", "tbus", "seq", "agen", "sched", "ra1", "ra2", "rrf", "rdist", "access",
-         "fuse", "flog"]
+         "fuse", "flog", "common"]
 SEED = "haast-mbisr-mutants"
 
 # =============================================================================
@@ -77,14 +78,26 @@ def unit_files(only=()):
     return files
 
 
+def changed_lines(path, since):
+    """Line numbers of the present file that differ from the file at since."""
+    result = subprocess.run(["git", "diff", "-U0", since, "--", str(path.relative_to(ROOT))],
+                            cwd=ROOT, capture_output=True, text=True, check=True)
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", result.stdout, re.MULTILINE):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
 def operators_for(text):
     return [op for op in OPERATORS if re.search(op[1], text)]
 
 
-def candidates(only=()):
+def candidates(only=(), since=None):
     control, data = [], []
     for path in unit_files(only):
         in_comment = False
+        changed = changed_lines(path, since) if since else None
         for number, text in enumerate(path.read_text().splitlines(), 1):
             stripped = text.strip()
             if "/*" in stripped:
@@ -96,7 +109,7 @@ def candidates(only=()):
             if not code.strip() or SKIP.match(code) or "assert property" in code or \
                     "unused" in code:
                 continue
-            if not operators_for(code):
+            if not operators_for(code) or (changed is not None and number not in changed):
                 continue
             row = "%s:%d" % (path.relative_to(ROOT), number)
             (control if CONTROL_WORDS.search(code) else data).append(row)
@@ -129,6 +142,7 @@ def shuf(lines, count, seed):
 # A unit bench where the unit has one, since it builds in a fraction of the
 # time of the top level
 TOP = "dv/tests/test_top.py::test_top[%s]"
+STORAGE = "dv/units/rrf/test_rrf.py::test_rrf_bench[fuse_addresses_beyond_memory]"
 CATCHER = {
     "collar": "dv/units/collar/test_collar.py::test_collar_unit",
     "tbus": "dv/units/collar/test_tbus.py::test_tbus_unit",
@@ -137,16 +151,19 @@ CATCHER = {
     "sched": TOP % "slots_and_budget",
     "ra1": "dv/units/ra/test_ra.py::test_ra_bench",
     "ra2": "dv/units/ra/test_ra.py::test_ra_bench",
-    "rrf": TOP % "end_to_end_repair",
-    "rdist": TOP % "end_to_end_repair",
+    "rrf": STORAGE,
+    "rdist": STORAGE,
     "access": TOP % "smoke",
-    "fuse": "dv/tests/test_fuse.py::test_fuse[fuse_field_repair]",
+    "fuse": STORAGE,
     "flog": "dv/units/seq/test_seq.py::test_seq",
     "tap": "dv/tests/test_tap.py::test_tap[tap_registers]",
+    "hmb_ram_1rw.sv": STORAGE,
+    "hmb_ram_1r1w.sv": "dv/units/seq/test_seq.py::test_seq",
+    "hmb_sync.sv": "dv/tests/test_tap.py::test_tap[tap_registers]",
 }
 
 
-BENCHES = ("collar", "tbus", "seq", "agen", "ra1", "ra2", "flog")
+BENCHES = ("collar", "tbus", "seq", "agen", "ra1", "ra2", "flog", "rrf", "rdist", "fuse")
 
 
 def catcher(file, text):
@@ -154,6 +171,8 @@ def catcher(file, text):
     unit = pathlib.Path(file).parts[1]
     if unit in BENCHES:
         return CATCHER[unit]
+    if unit == "common":
+        return CATCHER.get(pathlib.Path(file).name, TOP % "smoke")
     if pathlib.Path(file).name.startswith("hmb_tap"):
         return CATCHER["tap"]
     if re.search(r"abort|stop", text, re.IGNORECASE):
@@ -178,6 +197,7 @@ def main():
     parser.add_argument("--seed", default=SEED)
     parser.add_argument("--only", nargs="*", default=[],
                         help="file patterns (rtl/fuse/*) the draw is limited to")
+    parser.add_argument("--since", help="commit; only lines changed since it are drawn")
     args = parser.parse_args()
 
     rows = []
@@ -185,8 +205,9 @@ def main():
         with TABLE.open() as handle:
             rows = list(csv.DictReader(line for line in handle if not line.startswith("#")))
     taken = {(row["file"], row["line"]) for row in rows}
+    taken_text = {(row["file"], " ".join(row["old"].split())) for row in rows}
 
-    control, data = candidates(args.only)
+    control, data = candidates(args.only, args.since)
     half = args.count // 2
     drawn = [(item, "control") for item in shuf(control, half, args.seed + "/control")]
     drawn += [(item, "data") for item in shuf(data, args.count - half, args.seed + "/data")]
@@ -195,9 +216,9 @@ def main():
     next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for item, group in drawn:
         file, line = item.rsplit(":", 1)
-        if (file, line) in taken:
-            continue
         text = (ROOT / file).read_text().splitlines()[int(line) - 1]
+        if (file, line) in taken or (file, " ".join(text.split())) in taken_text:
+            continue
         options = operators_for(text.split("//")[0])
         operator = options[rng.randrange(len(options))]
         rows.append(dict(id="M%02d" % next_id, file=file, line=line, group=group,

@@ -225,6 +225,11 @@ def prove(row, gold, gate, timeout):
     folder.mkdir(parents=True)
     (folder / "gold").symlink_to(gold)
     (folder / "gate").symlink_to(gate)
+    # A script that reads reduced/ proves the unit on the reduced packages
+    if "reduced/" in script.read_text():
+        sys.path.insert(0, str(PROOFS))
+        import reduce
+        reduce.reduce(gold, folder)
     env = dict(os.environ)
     env.setdefault("TMPDIR", tempfile.gettempdir())
     command = ["eqy", "-f", "-j", os.environ.get("HMB_JOBS", "1"), str(script)]
@@ -291,6 +296,7 @@ def main():
                         help="folder of the copies, one per run at a time")
     parser.add_argument("--prove", action="store_true",
                         help="only the equivalence proofs of the rows, no tests")
+    parser.add_argument("--test", help="run the rows against this test instead of their own")
     args = parser.parse_args()
     WORK = args.work.resolve()
 
@@ -301,6 +307,8 @@ def main():
             parser.error("no such rows: %s" % ", ".join(sorted(unknown)))
         rows = sorted((row for row in rows if row["id"] in args.ids),
                       key=lambda row: args.ids.index(row["id"]))
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     WORK.mkdir(parents=True, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
@@ -328,15 +336,13 @@ def main():
 
     runnable = [row for row in rows if row["id"] in located]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Rows are queued in run order, each once its own test has a baseline
+        # A row is queued as soon as its own test has a baseline, so that the
+        # unit-bench rows run while the top-level model is still being built.
+        # Rows of one test keep their run order.
         futures = {}
-        passing = {}
-        waiting = list(runnable)
         for test, passed in baseline({row["test"] for row in runnable}, args.timeout):
-            passing[test] = passed
-            while waiting and waiting[0]["test"] in passing:
-                row = waiting.pop(0)
-                if passing[row["test"]]:
+            for row in (row for row in runnable if row["test"] == test):
+                if passed:
                     futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
                                                      args.timeout, args.keep)
                 else:
