@@ -143,6 +143,7 @@ def shuf(lines, count, seed):
 # time of the top level
 TOP = "dv/tests/test_top.py::test_top[%s]"
 STORAGE = "dv/units/rrf/test_rrf.py::test_rrf_bench[fuse_addresses_beyond_memory]"
+RRF_CMD = "dv/tests/test_commands.py::test_commands[rrf_cmd_beyond_memory]"
 CATCHER = {
     "collar": "dv/units/collar/test_collar.py::test_collar_unit",
     "tbus": "dv/units/collar/test_tbus.py::test_tbus_unit",
@@ -182,7 +183,7 @@ def catcher(file, text):
     if re.search(r"OPC_LOAD|accept_load", text):
         return TOP % "fail_attribution"
     if re.search(r"RRF|rrf", text):
-        return TOP % "end_to_end_repair"
+        return RRF_CMD if file.endswith("hmb_csr.sv") else TOP % "end_to_end_repair"
     return CATCHER[unit]
 
 
