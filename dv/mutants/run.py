@@ -254,7 +254,7 @@ def prove(row, gold, gate, timeout):
     return process.returncode == 0 and "DONE (PASS" in output
 
 
-def run_one(row, number, timeout, keep):
+def run_one(row, number, timeout, proof_timeout, keep):
     start = time.time()
     # Copied from the unmutated copy, so that RTL edits made in the checkout
     # during the run reach neither
@@ -270,7 +270,7 @@ def run_one(row, number, timeout, keep):
             verdict = "build error"
         elif status == 0:
             verdict = "survived"
-            if prove(row, WORK / "baseline", copy, timeout):
+            if prove(row, WORK / "baseline", copy, proof_timeout):
                 verdict = "equivalent"
         elif status == 1 and failed_on_checks(output):
             verdict = "killed"
@@ -291,6 +291,8 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
     parser.add_argument("-j", "--jobs", type=int, default=3, help="mutants at a time")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="seconds per eqy proof (the RA2 proof of M18 takes over 2,000)")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--work", type=pathlib.Path, default=WORK,
                         help="folder of the copies, one per run at a time")
@@ -313,7 +315,7 @@ def main():
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
     if args.prove:
-        return prove_only(rows, args.timeout)
+        return prove_only(rows, args.proof_timeout)
 
     # Builds and simulators of every copy share one set of job slots
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
@@ -344,7 +346,8 @@ def main():
             for row in (row for row in runnable if row["test"] == test):
                 if passed:
                     futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
-                                                     args.timeout, args.keep)
+                                                     args.timeout, args.proof_timeout,
+                                                     args.keep)
                 else:
                     results[row["id"]] = ("baseline fails", 0.0)
         for row in runnable:
