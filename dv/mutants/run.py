@@ -225,6 +225,11 @@ def prove(row, gold, gate, timeout):
     folder.mkdir(parents=True)
     (folder / "gold").symlink_to(gold)
     (folder / "gate").symlink_to(gate)
+    # A script that reads reduced/ proves the unit on the reduced packages
+    if "reduced/" in script.read_text():
+        sys.path.insert(0, str(PROOFS))
+        import reduce
+        reduce.reduce(gold, folder)
     env = dict(os.environ)
     env.setdefault("TMPDIR", tempfile.gettempdir())
     command = ["eqy", "-f", "-j", os.environ.get("HMB_JOBS", "1"), str(script)]
@@ -249,7 +254,7 @@ def prove(row, gold, gate, timeout):
     return process.returncode == 0 and "DONE (PASS" in output
 
 
-def run_one(row, number, timeout, keep):
+def run_one(row, number, timeout, proof_timeout, keep):
     start = time.time()
     # Copied from the unmutated copy, so that RTL edits made in the checkout
     # during the run reach neither
@@ -265,7 +270,7 @@ def run_one(row, number, timeout, keep):
             verdict = "build error"
         elif status == 0:
             verdict = "survived"
-            if prove(row, WORK / "baseline", copy, timeout):
+            if prove(row, WORK / "baseline", copy, proof_timeout):
                 verdict = "equivalent"
         elif status == 1 and failed_on_checks(output):
             verdict = "killed"
@@ -286,11 +291,14 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
     parser.add_argument("-j", "--jobs", type=int, default=3, help="mutants at a time")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
+    parser.add_argument("--proof-timeout", type=int, default=3600,
+                        help="seconds per eqy proof (the RA2 proof of M18 takes over 2,000)")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
     parser.add_argument("--work", type=pathlib.Path, default=WORK,
                         help="folder of the copies, one per run at a time")
     parser.add_argument("--prove", action="store_true",
                         help="only the equivalence proofs of the rows, no tests")
+    parser.add_argument("--test", help="run the rows against this test instead of their own")
     args = parser.parse_args()
     WORK = args.work.resolve()
 
@@ -301,11 +309,13 @@ def main():
             parser.error("no such rows: %s" % ", ".join(sorted(unknown)))
         rows = sorted((row for row in rows if row["id"] in args.ids),
                       key=lambda row: args.ids.index(row["id"]))
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     WORK.mkdir(parents=True, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
     if args.prove:
-        return prove_only(rows, args.timeout)
+        return prove_only(rows, args.proof_timeout)
 
     # Builds and simulators of every copy share one set of job slots
     sys.path.insert(0, str(ROOT / "dv" / "tests"))
@@ -328,17 +338,16 @@ def main():
 
     runnable = [row for row in rows if row["id"] in located]
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # Rows are queued in run order, each once its own test has a baseline
+        # A row is queued as soon as its own test has a baseline, so that the
+        # unit-bench rows run while the top-level model is still being built.
+        # Rows of one test keep their run order.
         futures = {}
-        passing = {}
-        waiting = list(runnable)
         for test, passed in baseline({row["test"] for row in runnable}, args.timeout):
-            passing[test] = passed
-            while waiting and waiting[0]["test"] in passing:
-                row = waiting.pop(0)
-                if passing[row["test"]]:
+            for row in (row for row in runnable if row["test"] == test):
+                if passed:
                     futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
-                                                     args.timeout, args.keep)
+                                                     args.timeout, args.proof_timeout,
+                                                     args.keep)
                 else:
                     results[row["id"]] = ("baseline fails", 0.0)
         for row in runnable:
