@@ -583,8 +583,9 @@ async def fuse_bad_records(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def fuse_bad_address(dut):
-    """Records naming a row or IO just beyond their memory are bad, and
-    FUSE_PROG leaves such a spare valid and unfused."""
+    """Records naming a row or IO just beyond their memory are bad, an
+    RRF_CMD write naming such a spare is refused, and FUSE_PROG programs the
+    spare inside the memory."""
     descs = hmb_env.build_table("test")[1]
     rows, width = descs[13].rows, descs[13].width
     array = {
@@ -603,9 +604,23 @@ async def fuse_bad_address(dut):
     if (model.next, model.bad) != (4, 2):
         failures.append("model NEXT %d BAD %d" % (model.next, model.bad))
 
+    # a write naming spares beyond the memory is refused, the word unchanged
+    await clear_errors(env)
+    before = (await fuse.file(collars=[2]))[2]
+    beyond = fresh_word(rows=[(0, descs[2].rows), (1, descs[2].rows - 1)],
+                        cols=[(0, descs[2].width)])
+    expected, refused = fuse_model.rrf_write(before, descs[2], beyond.fields, beyond.flags)
+    await fuse.write_word(2, beyond)
+    after = (await fuse.file(collars=[2]))[2]
+    if not refused or not (await env.read(REG["ERROR"])) & ERR_CMD:
+        failures.append("RRF_CMD write beyond the memory: refused %s, ERROR %#x" % (
+            refused, await env.read(REG["ERROR"])))
+    if after != expected:
+        failures.append("RRF_CMD write beyond the memory changed the word: %r, model %r" % (
+            after, expected))
+
     # only the spare inside the memory is programmed
-    await fuse.write_word(2, fresh_word(rows=[(0, descs[2].rows), (1, descs[2].rows - 1)],
-                                       cols=[(0, descs[2].width)]))
+    await fuse.write_word(2, fresh_word(rows=[(1, descs[2].rows - 1)]))
     result, errors = await program_and_check(env, fuse, array, "beyond the memory: ")
     failures += errors
     if len(result.written) != 1:
