@@ -186,7 +186,6 @@ Each line gives an open item and its reason.
 - The TAP crossing's "each request is accepted once" is proved by `make formal` but has no concurrent assertion in simulation.
 - An RRF_CMD register write is stored as written (interface specification 11.1). A spare written there with a row or IO beyond its memory is applied through the low address bits of the chain image, so software must keep such addresses in range. FUSE_PROG never programs such a spare.
 - The test build covers every distance and every read latency, and distance 6 with all three latencies, but not all 21 pairs.
-- `test_random[rrf_write_beyond_memory]` fails. An RRF_CMD write whose spare names the row or IO just beyond its memory is stored and sets no ERROR.CMD, where the interface specification (11.1) requires it to be refused with ERROR.CMD and to leave the word unchanged.
 - `test_random.py::test_power_on_initial_state` fails on initial-state seeds 103 and 106, as do `make soak` seeds 103 and 106. With those random initial states the simulation stops on the first clock edge, before any reset, on `a_window_max` of the address generator's checker, because the checker is not held off until the first reset and the initial window count can exceed 48.
 - `test_random.py::test_tap_first_access` fails on initial-state seeds 102 and 108. With the simulator's random initial state from seeds 102 and 108, the first REG_ACCESS write after power-on is still not READY after 40 scans, while seeds 1 and 101 complete it. The outcome follows the initial state, not the stimulus, which points to state on the TAP access path that the resets do not set. `make soak` seeds 102 and 108 fail the same way at their first TAP access. The CI runs every other test on seed 1.
 - `test_stress[every_read_fails]` fails on the March C overhead of section 6.5 of the interface specification. With eight memories started by one REPAIR, memories start one cycle apart in collar order, and collar 6 (distance 6, the seventh memory) issues its last OP 18 cycles after 11N from the command, over the 16 cycles. The other seven memories take 6 to 16 cycles. Section 6.5 states the figure for one memory, and the single-memory figure is met (`march_c_every_collar`).
