@@ -291,6 +291,9 @@ def main():
     parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
     parser.add_argument("-j", "--jobs", type=int, default=3, help="mutants at a time")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
+    parser.add_argument("--baseline-timeout", type=int, default=3600,
+                        help="seconds per unmutated test run, whose model builds wait on "
+                        "each other")
     parser.add_argument("--proof-timeout", type=int, default=3600,
                         help="seconds per eqy proof (the RA2 proof of M18 takes over 2,000)")
     parser.add_argument("--keep", action="store_true", help="keep the copies")
@@ -342,7 +345,8 @@ def main():
         # unit-bench rows run while the top-level model is still being built.
         # Rows of one test keep their run order.
         futures = {}
-        for test, passed in baseline({row["test"] for row in runnable}, args.timeout):
+        for test, passed in baseline({row["test"] for row in runnable},
+                                     args.baseline_timeout):
             for row in (row for row in runnable if row["test"] == test):
                 if passed:
                     futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
@@ -368,8 +372,10 @@ def main():
     counts = {verdict: sum(1 for item in results.values() if item[0] == verdict)
               for verdict in VERDICTS}
     print(", ".join("%d %s" % (count, verdict) for verdict, count in counts.items() if count))
-    run = [item for item in results.values() if item[0] != "baseline fails"]
-    return 0 if run and all(item[0] in ("killed", "equivalent") for item in run) else 1
+    # A row that could not run (a baseline that failed or timed out) fails
+    # the run as a survivor does.
+    return 0 if results and all(item[0] in ("killed", "equivalent")
+                                for item in results.values()) else 1
 
 
 def prove_only(rows, timeout):
