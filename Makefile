@@ -24,7 +24,7 @@ FORMAT_SOURCES = $(sort $(filter-out rtl/build/%,$(shell find rtl -name '*.sv'))
 TEST_FILES   = $(wildcard dv/model/test_*.py dv/tests/test_*.py dv/units/*/test_*.py)
 TEST_WORKERS = $(shell $(PYTHON) -c "import xdist" > /dev/null 2>&1 && \
                  echo "-n $(words $(TEST_FILES)) --dist loadfile")
-TEST_CMD     = $(PYTHON) -m pytest $(TEST_WORKERS) dv/tests dv/model dv/units
+TEST_CMD     = $(PYTHON) -m pytest $(TEST_WORKERS) --durations=25 dv/tests dv/model dv/units
 
 LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
@@ -35,12 +35,13 @@ ELAB           := $(addprefix elab-,$(BUILDS))
 
 help:
 	@echo "Targets:"
-	@echo "  lint    Verilator -Wall and slang on every build, SVA checkers, Verible format check"
-	@echo "  elab    Yosys elaboration of every build, no latch, loop, undriven or multiple driver"
-	@echo "  test    testbench regression ($(TEST_CMD))"
-	@echo "  format  rewrite the RTL in Verible format"
-	@echo "  venv    Python environment in $(VENV) from dv/requirements.txt"
-	@echo "  clean   remove $(BUILD_DIR)"
+	@echo "  lint      Verilator -Wall and slang on every build, SVA checkers, Verible format check"
+	@echo "  elab      Yosys elaboration of every build, no latch, loop, undriven or multiple driver"
+	@echo "  test      testbench regression ($(TEST_CMD))"
+	@echo "  coverage  line, branch and cover point report of the last make test"
+	@echo "  format    rewrite the RTL in Verible format"
+	@echo "  venv      Python environment in $(VENV) from dv/requirements.txt"
+	@echo "  clean     remove $(BUILD_DIR)"
 	@echo "Builds: $(BUILDS)"
 
 # -----------------------------------------------------------------------------

@@ -702,12 +702,15 @@ they are coarse. A row's time covers its copy, build and test.
 =========================
 
 ``.ci/run`` checks the tools and runs the lint, elab, formal, test, coverage
-and mutants-ci targets from a clean clone. The six targets run at once and
-take their slots from one make job server of ``HMB_JOBS`` slots (the number
-of CPUs by default), so that lint and elaboration runs, proofs, Verilator
-builds and simulators together never exceed it. Lint, elab and formal start
-first, and test, coverage and mutants-ci start once the Python environment is
-built. ``make mutants-proofs`` and ``make synth`` are not part of the CI.
+and mutants-ci targets from a clean clone. Lint, elab, formal, test and
+mutants-ci run at once, and coverage follows test, whose data it reports.
+All of them take their slots from one make job server of ``HMB_JOBS`` slots
+(the number of CPUs by default), so that lint and elaboration runs, proofs,
+Verilator builds and simulators together stay within it. Lint, elab and
+formal start first and hand their slots to the simulations as they end. Test
+and mutants-ci start once the Python environment is built, and the mutant
+models are built without coverage. ``make mutants-proofs`` and ``make synth``
+are not part of the CI.
 
 9.1 Models
 ----------
@@ -724,6 +727,12 @@ Verilator read have changed, and only the C++ files that the change reached
 are compiled again (section 8.3). Regression models are built at Verilator
 ``-O2`` with the C++ compiler at ``-O1``.
 
+Every model of the testbench top is built with line coverage
+(``--coverage-line``) and user cover points (``--coverage-user``), and each
+top-level run writes its ``coverage.dat`` beside its log, so the regression
+models are also the coverage models (section 10). ``HMB_COVERAGE=0`` builds
+them without coverage. Unit bench models carry no coverage.
+
 9.2 Test Workers
 ----------------
 
@@ -731,7 +740,8 @@ are compiled again (section 8.3). Regression models are built at Verilator
 ``--dist loadfile``), so that the builds and simulations of every file start
 together and the job server bounds them. A worker that needs a model being
 built by another worker waits for it. Without pytest-xdist the files run one
-after another.
+after another. The simulators of one worker get their slots in the order in
+which the test module lists its cases.
 
 9.3 Run Time
 ------------
@@ -745,43 +755,20 @@ This is over the half-hour aim.
 10. Coverage
 ============
 
-``make coverage`` builds every model of the top-level tests a second time
-with Verilator line coverage (``--coverage-line``) and user cover points
-(``--coverage-user``), runs every test of the test modules listed below on
-them, merges the per-run data with ``verilator_coverage`` and reports line,
-branch and cover point coverage. Unit benches are not counted. Only files
+``make coverage`` merges the data that the top-level tests of the last
+``make test`` wrote with ``verilator_coverage`` and reports line, branch and
+cover point coverage. It builds and runs nothing, so it must follow a full
+``make test``. The data comes from the regression models of section 1 (the
+test, diagnosis, options-off and load builds), which carry line coverage
+and user cover points (section 9.1). Unit benches are not counted. Only files
 under ``rtl/`` are counted, and a file counts in every build that compiles
 it, so an option-off generate branch counts only through the option-off
 build.
 
-The coverage builds are listed below.
-
-.. list-table:: Coverage builds
-   :header-rows: 1
-
-   * - Build
-     - Parameters
-     - Test modules
-   * - test
-     - defaults (every option on)
-     - ``test_top``, ``test_fuse``, ``test_tap``, ``test_microcode``,
-       ``test_must_repair``, ``test_commands``
-   * - diagnosis
-     - ``FUSE_EN`` = 0, ``TAP_EN`` = 0
-     - ``test_diag``
-   * - options off
-     - ``FAIL_LOG_EN`` = 0, ``FUSE_EN`` = 0, ``TAP_EN`` = 0
-     - ``fuse_absent``, ``tap_absent``, ``fail_log_absent``
-   * - load
-     - ``rtl/hmb_load.f``, ``WITH_SRAM`` = 0
-     - ``test_power_on``, ``fuse_power_on_load``
-
-``dv/coverage/report.py`` takes the list of test modules and the build of
-each test from the modules themselves, so a test added to a module's list
-joins the coverage run. ``COVERAGE_TESTS`` selects a module, a test
-(``module::test``) or a test name. The models are compiled one after another,
-and the tests of a built model run while the next one compiles. The
-option-off build is compiled with the C++ compiler at ``-O0``.
+``dv/coverage/report.py`` takes the case lists from the top-level test
+modules, so a case added to a module's list is required by the report. A run
+counts when its data is newer than its model. Runs of other testbench-top
+cases are merged as well.
 
 10.1 Figures
 ------------
@@ -790,11 +777,18 @@ A line counts when it ran in at least one test. A branch arm is an if,
 else-if or else arm, a case item or a ternary arm of a line, and it counts
 when it was taken in at least one instance of at least one build. Verilator
 writes the arms of every module specialization (each collar type, each
-build) separately, and the report merges them by line and kind of arm. The target is 90% for lines and 90% for branch arms.
-The target fails when either figure is below 90%, when a test fails or
-exports no coverage data, or when a cover point of section 6 is missing or
-never sampled. The per-file table is written to
+build) separately, and the report merges them by line and kind of arm. The
+target is 90% for lines and 90% for branch arms. The target fails when
+either figure is below 90%, when a listed case has no run with coverage
+data, when a run failed or wrote no data, or when a cover point of section
+6 is missing or never sampled. The per-file table is written to
 ``build/coverage/files.txt``.
+
+Beside the merged figure of each file, the report gives the branch arms of
+every elaborated version of its modules, that is every module
+specialization of every model (``build/coverage/versions.txt``). The
+versions are counted from the ``coverage.dat`` records, and their union must
+equal the merged figure, or the target fails.
 
 In the ``.ci/run`` of this release on a clean clone, ``make coverage`` ran
 54 tests on four builds and measured 99.5% of lines (2,783 of 2,797) and
@@ -829,9 +823,8 @@ listed below.
 10.3 Cover points
 -----------------
 
-Each test exports its cocotb-coverage database as XML, which the coverage
-run keeps in ``build/coverage/points/coverage/`` apart from the files of a
-regression running beside it. The report adds the
+Each test exports its cocotb-coverage database as XML to
+``build/coverage/``. The report adds the
 hits of every bin over all runs and prints, for every cover point, its
 samples, the bins hit and the bins defined. The cover points of section 6
 must each be defined and sampled at least once. The points of the fuse

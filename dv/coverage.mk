@@ -1,19 +1,13 @@
 # =============================================================================
-# coverage.mk : line, branch and cover point coverage of the top-level tests
+# coverage.mk : line, branch and cover point report of the top-level tests
 # =============================================================================
 
-PYTHON         ?= python3
-COVERAGE_TESTS ?= all
-COVERAGE_MIN   ?= 90
+PYTHON       ?= python3
+COVERAGE_MIN ?= 90
 
-.PHONY: coverage coverage-run coverage-report
+.PHONY: coverage
 
-# A failed run, or lines or branch arms below COVERAGE_MIN, fail the target.
+# Merges the data that the top-level tests of the last make test wrote. A
+# missing or failed run, or lines or branch arms below COVERAGE_MIN, fail it.
 coverage:
-	+$(PYTHON) dv/coverage/report.py all $(COVERAGE_TESTS) --target $(COVERAGE_MIN)
-
-coverage-run:
-	+$(PYTHON) dv/coverage/report.py run $(COVERAGE_TESTS)
-
-coverage-report:
-	$(PYTHON) dv/coverage/report.py report --target $(COVERAGE_MIN)
+	$(PYTHON) dv/coverage/report.py --target $(COVERAGE_MIN)

@@ -1,170 +1,103 @@
 # =============================================================================
-# report.py : coverage build, run, merge and report
+# report.py : merges and reports the top-level test coverage
 # =============================================================================
 
 import argparse
 import collections
-import concurrent.futures
 import fnmatch
 import importlib
-import os
+import json
 import pathlib
 import re
-import shutil
 import subprocess
 import sys
-import time
 import xml.etree.ElementTree as ElementTree
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import hmb_env  # noqa: E402
+from cocotb_tools.check_results import get_results  # noqa: E402
 
 TOP = "hmb_tb_top"
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_ARGS = hmb_env.COVERAGE_ARGS
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 PLAN = ROOT / "doc" / "verification.rst"
 OUTPUT = hmb_env.BUILD / "coverage"
-LISTED = OUTPUT / "runs.txt"
 
 # Top-level test modules, without the unit benches
 MODULES = ["test_top", "test_fuse", "test_tap", "test_diag", "test_power_on",
            "test_microcode", "test_must_repair", "test_commands"]
 
-# The option-off build runs a few short tests only, so it is compiled
-# without C++ optimization like the regression's own option-off models.
-OPTIONS = ("FAIL_LOG_EN", "FUSE_EN", "TAP_EN")
-
 
 # =============================================================================
 # Runs
 # =============================================================================
-class Build:
-    def __init__(self, file_lists, parameters):
-        self.file_lists = list(file_lists)
-        self.parameters = dict(parameters)
-        self.cases = []
-        spec, folder = hmb_env._model(TOP, module_sources(), self.file_lists,
-                                      self.parameters, hmb_env.SIM_ARGS + COVERAGE_ARGS,
-                                      False, ("1ns", "1ps"), hmb_env.COMPILER_OPT)
-        self.key = folder.name.rsplit("-", 1)[-1]
-        self.name = "coverage_" + self.key
-
-
-def module_sources():
-    import test_top
-
-    return test_top.SOURCES
-
-
-def module_runs(name):
-    """(file lists, parameters, cases) of every build a test module uses."""
+def module_cases(name):
+    """Cases of a top-level test module, over every build it uses."""
     module = importlib.import_module(name)
-    checkers = ["rtl/hmb_sva.f"]
-    test = (["rtl/hmb_test.f"] + checkers, {})
-    load = (["rtl/hmb_load.f"] + checkers, {"WITH_SRAM": 0})
-    off = (["rtl/hmb_test.f"] + checkers, {"FAIL_LOG_EN": 0, "FUSE_EN": 0, "TAP_EN": 0})
     if name == "test_fuse":
-        return [test + (module.TESTS,), load + (["fuse_power_on_load"],),
-                off + (["fuse_absent"],)]
+        return module.TESTS + ["fuse_power_on_load", "fuse_absent"]
     if name == "test_tap":
-        return [test + (module.TESTS,), off + (["tap_absent"],)]
+        return module.TESTS + ["tap_absent"]
     if name == "test_diag":
-        return [(module.FILE_LISTS, module.parameters(1), module.TESTS),
-                (module.FILE_LISTS, module.parameters(0), module.ABSENT_TESTS)]
+        return module.TESTS + module.ABSENT_TESTS
     if name == "test_power_on":
-        return [load + (["power_on_load_time"],)]
-    return [(module.FILE_LISTS, getattr(module, "PARAMETERS", {}), module.TESTS)]
+        return ["power_on_load_time"]
+    return list(module.TESTS)
 
 
-def plan(selection):
-    """Builds with their (module, case) runs. A selection entry is a module,
-    module::case, a case of any module, or all."""
-    builds = {}
-    known = []
-    for name in MODULES:
-        for file_lists, parameters, cases in module_runs(name):
-            build = Build(file_lists, parameters)
-            build = builds.setdefault(build.key, build)
-            for case in cases:
-                known.append((build, name, case))
-    chosen = []
-    for entry in selection:
-        found = [item for item in known
-                 if entry in ("all", item[1], item[2], "%s::%s" % item[1:])]
-        if not found:
-            sys.exit("unknown test: %s" % entry)
-        chosen += [item for item in found if item not in chosen]
-    for build, module, case in chosen:
-        build.cases.append((module, case))
-    # the build with the most runs first, so that they start early
-    return sorted((build for build in builds.values() if build.cases),
-                  key=lambda build: -len(build.cases))
+class Run:
+    def __init__(self, model, folder):
+        self.model = model
+        self.folder = folder
+        self.case = folder.name[4:]
+        self.data = folder / "coverage.dat"
 
 
-def run_one(build, module, case, seed):
-    label = "%s.%s" % (module, case)
-    folder = hmb_env.build_dir(build.name) / ("run_" + label)
-    (folder / "coverage.dat").unlink(missing_ok=True)
-    start = time.time()
-    result = hmb_env.sim_run(build.name, TOP, module, case, seed, label=label)
-    return folder, result, time.time() - start
-
-
-def run(selection):
-    builds = plan(selection)
-    hmb_env.share_job_server()
-    shutil.rmtree(OUTPUT / "points", ignore_errors=True)
-
-    # The simulators take their environment from this process, and the
-    # runner lets it override extra_env. The cover point files then go to a
-    # folder of their own, away from a regression running beside this one.
-    os.environ["HMB_BUILD"] = str(OUTPUT / "points")
-    seed = int(os.environ.get("HMB_SEED", "1"))
-    failed = []
-    runs = []
-    futures = {}
-    pool = concurrent.futures.ThreadPoolExecutor(max_workers=max(1, hmb_env.JOBS))
-
-    # One model is compiled at a time, and the runs of a finished model
-    # go ahead while the next one builds.
-    for build in builds:
-        print("build %s: %s %s, %d tests" % (build.name, " ".join(build.file_lists),
-              build.parameters or "default parameters", len(build.cases)), flush=True)
-        start = time.time()
-        saved = hmb_env.COMPILER_OPT
-        options_off = not any(build.parameters.get(name, 1) for name in OPTIONS)
-        if options_off and "HMB_COMPILER_OPT" not in os.environ:
-            hmb_env.COMPILER_OPT = "-O0"
-        try:
-            hmb_env.sim_build(build.name, TOP, module_sources(), build.file_lists,
-                              build.parameters, args=hmb_env.SIM_ARGS + COVERAGE_ARGS)
-        except hmb_env.BuildError as error:
-            print(error, flush=True)
-            failed += ["%s::%s (build)" % item for item in build.cases]
+def top_models():
+    """Model folder -> names of the testbench top models built with coverage."""
+    models = collections.defaultdict(list)
+    for record in sorted(hmb_env.model_root().parent.glob("*/model")):
+        folder = pathlib.Path(record.read_text().strip())
+        description = folder / "spec.json"
+        if not description.exists():
             continue
-        finally:
-            hmb_env.COMPILER_OPT = saved
-        print("build %s done after %d s" % (build.name, time.time() - start), flush=True)
-        for module, case in build.cases:
-            futures[pool.submit(run_one, build, module, case, seed)] = "%s::%s" % (module, case)
+        spec = json.loads(description.read_text())
+        if spec["toplevel"] == TOP and all(item in spec["args"] for item in COVERAGE_ARGS):
+            models[folder].append(record.parent.name)
+    return models
 
-    for future in concurrent.futures.as_completed(futures):
-        label = futures[future]
-        folder, (total, fails), seconds = future.result()
-        verdict = "passed" if total == 1 and not fails else "FAILED"
-        print("%-48s %s after %d s" % (label, verdict, seconds), flush=True)
-        if verdict == "FAILED":
-            failed.append(label)
-        runs.append(folder)
-    pool.shutdown()
 
-    OUTPUT.mkdir(parents=True, exist_ok=True)
-    LISTED.write_text("".join("%s\n" % path.relative_to(hmb_env.BUILD) for path in sorted(runs)))
-    for label in sorted(failed):
-        print("FAILED %s" % label)
-    return 1 if failed else 0
+def collect():
+    """Runs of the top-level tests with coverage data, and the problems found.
+    A run counts when its data is newer than its model."""
+    problems = []
+    runs = []
+    models = top_models()
+    for folder, names in sorted(models.items()):
+        binary = folder / TOP
+        for name in names:
+            for run in sorted(hmb_env.build_dir(name).glob("run_*")):
+                item = Run(folder, run)
+                if not (run / "results.xml").exists():
+                    problems.append("%s/%s: no result" % (name, run.name))
+                elif not item.data.exists():
+                    problems.append("%s/%s: no coverage data" % (name, run.name))
+                elif item.data.stat().st_mtime < binary.stat().st_mtime:
+                    print("skipped %s/%s, older than its model" % (name, run.name))
+                    continue
+                else:
+                    tests, failures = get_results(run / "results.xml")
+                    if tests == 0 or failures:
+                        problems.append("%s/%s: failed" % (name, run.name))
+                    runs.append(item)
+    found = {run.case for run in runs}
+    for module in MODULES:
+        for case in module_cases(module):
+            if case not in found:
+                problems.append("%s::%s: no run with coverage data" % (module, case))
+    return models, runs, problems
 
 
 # =============================================================================
@@ -204,24 +137,19 @@ def excluded(ranges, source, number):
                for pattern, first, last in ranges)
 
 
-def merge(folder):
-    if not LISTED.exists():
-        sys.exit("no coverage run recorded (%s)" % LISTED)
-    runs = [hmb_env.BUILD / line for line in LISTED.read_text().split()]
-    data = [path / "coverage.dat" for path in runs]
-    missing = [str(path) for path in data if not path.exists()]
-    if missing:
-        sys.exit("no coverage data: %s" % " ".join(missing))
+def merge(folder, runs):
     folder.mkdir(parents=True, exist_ok=True)
     info = folder / "merged.info"
+    (folder / "runs.txt").write_text("".join(
+        "%s\n" % run.data.relative_to(hmb_env.BUILD) for run in runs))
     subprocess.run(["verilator_coverage", "--write", str(folder / "merged.dat")]
-                   + [str(path) for path in data], check=True)
+                   + [str(run.data) for run in runs], check=True)
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(folder / "merged.dat")],
                    check=True)
     subprocess.run(["verilator_coverage", "--annotate", str(folder / "annotated"),
                     "--annotate-min", "1", str(folder / "merged.dat")],
                    check=True, stdout=subprocess.DEVNULL)
-    return info, [path.name[4:] for path in runs]
+    return info
 
 
 def tally(info):
@@ -264,6 +192,80 @@ def tally(info):
     return files, dropped
 
 
+# Verilator names a coverage point's page after the module specialization
+# that holds it (v_line/hmb_collar__pi3), so a page in one model is one
+# elaborated version of a module.
+POINT = re.compile(r"^C '(.*)' (\d+)$")
+
+
+def points(path):
+    """(fields, count) of every point of one coverage.dat."""
+    for record in path.read_text().splitlines():
+        if record.startswith("#"):
+            continue
+        found = POINT.match(record)
+        if not found:
+            sys.exit("unparsed record in %s: %s" % (path, record[:120]))
+        fields = dict(item.split("\x02", 1) for item in found.group(1).split("\x01") if item)
+        yield fields, int(found.group(2))
+
+
+def version_arms(models, runs):
+    """Branch arms per (model, page), and over every model, keyed as in
+    tally(): a kind of arm on a source line, over the lines of its point."""
+    skipped = exclusions()
+    names = {folder: "+".join(sorted(items)) for folder, items in models.items()}
+    versions = collections.defaultdict(dict)
+    merged = {}
+    for run in runs:
+        model = names[run.model]
+        for fields, count in points(run.data):
+            source = hmb_env._local(fields["f"])
+            # cover properties are lines without arms, as in the merged report
+            if fields.get("t") not in ("line", "branch") or fields.get("o") == "block" or \
+                    not source.startswith("rtl/"):
+                continue
+            first = int(fields["l"])
+            last = int(fields.get("S", first))
+            page = fields["page"].split("/", 1)[-1]
+            arms = versions[(model, page)]
+            for number in range(first, max(first, last) + 1):
+                if excluded(skipped, source, number):
+                    continue
+                key = (source, number, fields["o"])
+                arms[key] = arms.get(key, False) or count > 0
+                merged[key] = merged.get(key, False) or count > 0
+    return versions, merged
+
+
+def version_report(models, runs, files):
+    """Branch arms of every elaborated module version beside the merged
+    figure of its source file."""
+    versions, merged = version_arms(models, runs)
+    arm_hit = sum(counts[2] for counts in files.values())
+    arm_all = sum(counts[3] for counts in files.values())
+    if (sum(merged.values()), len(merged)) != (arm_hit, arm_all):
+        print("branch arms per version add up to %d of %d, the merged report has %d of %d"
+              % (sum(merged.values()), len(merged), arm_hit, arm_all))
+        return False
+    rows = collections.defaultdict(list)
+    for (model, page), arms in versions.items():
+        for source in sorted({key[0] for key in arms}):
+            taken = [hit for key, hit in arms.items() if key[0] == source]
+            rows[source].append((page, model, sum(taken), len(taken)))
+    lines = ["%-34s %-26s %-24s %15s" % ("File", "Module version", "Model", "Branch arms")]
+    for source in sorted(rows):
+        hit, count = files[source][2], files[source][3]
+        lines.append("%-34s %-26s %-24s %5d/%5d %5.1f%%" % (
+            source, "merged", "", hit, count, percent(hit, count)))
+        for page, model, hit, count in sorted(rows[source]):
+            lines.append("%-34s %-26s %-24s %5d/%5d %5.1f%%" % (
+                "", page, model, hit, count, percent(hit, count)))
+    (OUTPUT / "versions.txt").write_text("\n".join(lines) + "\n")
+    print("\n".join(lines))
+    return True
+
+
 def percent(hit, count):
     return 100.0 * hit / count if count else 100.0
 
@@ -291,7 +293,7 @@ def line_report(info, target):
     lines, arms = percent(total[0], total[1]), percent(total[2], total[3])
     print("line coverage %.1f%%, branch coverage %.1f%%, target %d%% for both, "
           "%d lines excluded" % (lines, arms, target, dropped))
-    return lines >= target and arms >= target
+    return files, lines >= target and arms >= target
 
 
 # =============================================================================
@@ -307,10 +309,10 @@ def planned_points():
 
 
 def cover_report(runs):
-    folder = OUTPUT / "points" / "coverage"
-    files = sorted(folder.glob("*.xml")) if folder.exists() else []
-    wanted = {run.split(".", 1)[1] for run in runs}
-    files = [path for path in files if path.stem.split("_", 1)[1] in wanted]
+    """Cover point hits over the files that the runs exported."""
+    wanted = {run.case for run in runs}
+    files = [path for path in sorted(OUTPUT.glob("*.xml"))
+             if path.stem.split("_", 1)[-1] in wanted]
     print("cover point files: %d from %d runs" % (len(files), len(runs)))
     hits = collections.Counter()
     points = {}
@@ -342,25 +344,28 @@ def cover_report(runs):
 # Main
 # =============================================================================
 def report(target):
-    info, runs = merge(OUTPUT / "line")
-    print("Runs: %s" % " ".join(runs))
-    lines_met = line_report(info, target)
+    models, runs, problems = collect()
+    for problem in problems:
+        print("FAILED %s" % problem)
+    if not runs:
+        print("no top-level run with coverage data, so run make test first")
+        return 1
+    print("Runs: %d on %d models" % (len(runs), len(models)))
+    for folder, names in sorted(models.items()):
+        count = sum(1 for run in runs if run.model == folder)
+        print("  %-24s %3d runs  %s" % ("+".join(sorted(names)), count, folder.name))
+    info = merge(OUTPUT / "line", runs)
+    files, lines_met = line_report(info, target)
+    versions_met = version_report(models, runs, files)
     points_met = cover_report(runs)
-    return 0 if lines_met and points_met else 1
+    return 0 if lines_met and versions_met and points_met and not problems else 1
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("step", choices=["run", "report", "all"])
-    parser.add_argument("tests", nargs="*", default=["all"])
     parser.add_argument("--target", type=int, default=90)
     options = parser.parse_args()
-    status = 0
-    if options.step in ("run", "all"):
-        status = run(options.tests or ["all"])
-    if options.step in ("report", "all"):
-        status = report(options.target) or status
-    return status
+    return report(options.target)
 
 
 if __name__ == "__main__":

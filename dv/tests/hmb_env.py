@@ -536,6 +536,12 @@ SIM_ARGS = [
     "-Wno-TIMESCALEMOD",
 ]
 
+# Line and cover point coverage of the testbench top. Every top-level run
+# writes its own coverage.dat, which make coverage merges, so the regression
+# models are the coverage models. HMB_COVERAGE=0 builds them without it.
+COVERAGE = os.environ.get("HMB_COVERAGE", "1") != "0"
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+
 # Verilator and C++ levels, lowered for mutant runs
 VERILATOR_OPT = os.environ.get("HMB_VERILATOR_OPT", "-O2")
 COMPILER_OPT = os.environ.get("HMB_COMPILER_OPT", "-O1")
@@ -579,6 +585,8 @@ class JobServer:
     def __init__(self):
         self.lock = threading.Lock()
         self.fd = None
+        self.turn = threading.Condition()
+        self.waiting = []
 
     def _open(self):
         with self.lock:
@@ -598,15 +606,27 @@ class JobServer:
 
     @contextlib.contextmanager
     def slot(self):
+        """One slot. The threads of a process get theirs in the order they
+        asked, so that a module's cases start in the order it lists them."""
         self._open()
-        while True:
-            select.select([self.fd], [], [], 1.0)
-            try:
-                token = os.read(self.fd, 1)
-            except BlockingIOError:
-                continue
-            if token:
-                break
+        ticket = object()
+        with self.turn:
+            self.waiting.append(ticket)
+            while self.waiting[0] is not ticket:
+                self.turn.wait()
+        try:
+            while True:
+                select.select([self.fd], [], [], 1.0)
+                try:
+                    token = os.read(self.fd, 1)
+                except BlockingIOError:
+                    continue
+                if token:
+                    break
+        finally:
+            with self.turn:
+                self.waiting.remove(ticket)
+                self.turn.notify_all()
         try:
             yield
         finally:
@@ -824,6 +844,9 @@ def sim_build(name, toplevel, sources, file_lists=(), parameters=None, args=None
         # The testbench top's own signals are public through its control
         # file. Public access to every design net slows the model down.
         controls = ["dv/tb/hmb_tb_top.vlt"]
+        if COVERAGE:
+            args = list(SIM_ARGS if args is None else args)
+            args += [item for item in COVERAGE_ARGS if item not in args]
     sources = [source for source in sources if pathlib.Path(source).suffix == ".vlt"] + \
         controls + [source for source in sources if pathlib.Path(source).suffix != ".vlt"]
     compiler = COMPILER_OPT
@@ -880,6 +903,7 @@ def sim_run(name, toplevel, module, testcase=None, seed=1, label=None, test_dir=
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
     results.unlink(missing_ok=True)
+    (folder / "coverage.dat").unlink(missing_ok=True)
     if plusargs is None:
         plusargs = ["+verilator+rand+reset+2", "+verilator+seed+%d" % seed]
     runner = _private_runner()
