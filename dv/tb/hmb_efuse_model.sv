@@ -3,45 +3,62 @@
 // =============================================================================
 
 module hmb_efuse_model #(
-  parameter int unsigned RECORDS    = 256,
-  parameter int unsigned ADDR_W     = 8,
-  parameter int unsigned SENSE_LAT  = 2,
-  parameter int unsigned PROG_PULSE = 16
+    parameter int unsigned RECORDS    = 256,
+    parameter int unsigned ADDR_W     = 8,
+    parameter int unsigned SENSE_LAT  = 2,
+    parameter int unsigned MAX_LAT    = 16,
+    parameter int unsigned PROG_PULSE = 16
 ) (
-  input  logic              clk,
+    input logic clk,
 
-  // macro port
-  input  logic [ADDR_W-1:0] addr,
-  input  logic              sense,
-  output logic              rvalid,
-  output logic [31:0]       rdata,
-  input  logic              prog,
-  input  logic [4:0]        prog_bit,
+    // macro port
+    input  logic [ADDR_W-1:0] addr,
+    input  logic              sense,
+    output logic              rvalid,
+    output logic [      31:0] rdata,
+    input  logic              prog,
+    input  logic [       4:0] prog_bit,
 
-  // preload, fault injection and backdoor read
-  input  logic              preload_we,
-  input  logic              preload_stuck,
-  input  logic [ADDR_W-1:0] preload_addr,
-  input  logic [31:0]       preload_data,
-  input  logic [ADDR_W-1:0] peek_addr,
-  output logic [31:0]       peek_data,
-  output logic [31:0]       peek_stuck,
+    // preload, fault injection and backdoor read
+    input  logic              preload_we,
+    input  logic              preload_stuck,
+    input  logic [ADDR_W-1:0] preload_addr,
+    input  logic [      31:0] preload_data,
+    input  logic [ADDR_W-1:0] peek_addr,
+    output logic [      31:0] peek_data,
+    output logic [      31:0] peek_stuck,
 
-  // checks
-  output logic [7:0]        error_count,
-  output logic [7:0]        short_count,
-  output logic [15:0]       blow_count
+    // checks
+    output logic [ 7:0] error_count,
+    output logic [ 7:0] short_count,
+    output logic [15:0] blow_count
 );
 
-  localparam int unsigned LAT = (SENSE_LAT < 1) ? 1 : SENSE_LAT;
+  localparam int unsigned DEPTH = (SENSE_LAT > MAX_LAT) ? SENSE_LAT : MAX_LAT;
+
+  // ===========================================================================
+  // Sense latency
+  // ===========================================================================
+  // +EFUSE_SENSE_LAT=<n> replaces SENSE_LAT at run time, up to DEPTH, so that
+  // one model serves every latency of a bench.
+  int unsigned lat;
+
+  initial begin
+    lat = (SENSE_LAT < 1) ? 1 : SENSE_LAT;
+    if ($value$plusargs("EFUSE_SENSE_LAT=%d", lat)) begin
+      if (lat < 1 || lat > DEPTH) begin
+        $fatal(1, "EFUSE_SENSE_LAT=%0d is outside 1 to %0d", lat, DEPTH);
+      end
+    end
+  end
 
   // ===========================================================================
   // Fuse array and stuck-at-0 masks
   // ===========================================================================
   // Blank fuses read zero, so both arrays are cleared once at time zero.
   // Afterwards only programming, preload and fault injection change them.
-  logic [31:0] fuses [RECORDS];
-  logic [31:0] stuck [RECORDS];
+  logic [31:0] fuses[RECORDS];
+  logic [31:0] stuck[RECORDS];
 
   initial begin
     for (int i = 0; i < RECORDS; i++) begin
@@ -58,14 +75,14 @@ module hmb_efuse_model #(
   // ===========================================================================
   // Outside its valid cycle rdata carries noise, so a controller that samples
   // one cycle early or late reads a wrong record.
-  logic [LAT-1:0]    sense_pipe;
-  logic [ADDR_W-1:0] sense_addr [LAT];
-  logic [31:0]       noise_q;
+  logic [ DEPTH-1:0] sense_pipe;
+  logic [ADDR_W-1:0] sense_addr [DEPTH];
+  logic [      31:0] noise_q;
 
   always @(posedge clk) begin
     sense_pipe[0] <= sense;
     sense_addr[0] <= addr;
-    for (int s = 1; s < LAT; s++) begin
+    for (int s = 1; s < DEPTH; s++) begin
       sense_pipe[s] <= sense_pipe[s-1];
       sense_addr[s] <= sense_addr[s-1];
     end
@@ -77,14 +94,14 @@ module hmb_efuse_model #(
 
   always_comb begin
     sense_pending = 1'b0;
-    for (int s = 0; s < LAT - 1; s++) begin
-      sense_pending = sense_pending | sense_pipe[s];
+    for (int s = 0; s < DEPTH - 1; s++) begin
+      sense_pending = sense_pending | (sense_pipe[s] & (s < int'(lat) - 1));
     end
   end
 
-  assign rvalid = sense_pipe[LAT-1];
+  assign rvalid = sense_pipe[lat-1];
   assign rdata  = !rvalid ? noise_q
-                : (int'(sense_addr[LAT-1]) < RECORDS) ? fuses[sense_addr[LAT-1]]
+                : (int'(sense_addr[lat-1]) < RECORDS) ? fuses[sense_addr[lat-1]]
                 : 32'h0;
 
   // ===========================================================================
@@ -94,12 +111,12 @@ module hmb_efuse_model #(
   // stable address and bit. A pulse that ends earlier leaves the bit blank and
   // counts in short_count. A moving address or bit restarts the count and is a
   // protocol error. A stuck-at-0 bit never blows.
-  logic [15:0]       pulse_cycles;
+  logic [      15:0] pulse_cycles;
   logic [ADDR_W-1:0] pulse_addr;
-  logic [4:0]        pulse_bit;
-  logic [7:0]        errors_q;
-  logic [7:0]        shorts_q;
-  logic [15:0]       blows_q;
+  logic [       4:0] pulse_bit;
+  logic [       7:0] errors_q;
+  logic [       7:0] shorts_q;
+  logic [      15:0] blows_q;
 
   always @(posedge clk) begin
     if (preload_we && int'(preload_addr) < RECORDS) begin

@@ -135,7 +135,7 @@ module hmb_rrf_tb
   assign sched_rdata = sched_port.rdata;
   assign csr_rdata = csr_port.rdata;
 
-  assign sense_latency = 8'(EFUSE_SENSE_LAT);
+  assign sense_latency = 8'(u_efuse.lat);
 
   assign fuse_busy = fuse.busy;
   assign fuse_done = fuse.done;

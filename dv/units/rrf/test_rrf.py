@@ -10,7 +10,7 @@ import sys
 import cocotb
 import pytest
 from cocotb.clock import Clock
-from cocotb.triggers import Event, ReadOnly, RisingEdge
+from cocotb.triggers import Event, ReadOnly, RisingEdge, Timer
 
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
@@ -991,7 +991,13 @@ async def sense_latency(dut):
     """Power-on sense, FUSE_SENSE and a minimum-length reset in mid-sense at the
     harness's eFuse sense latency."""
     bench = Bench(dut, seed=31)
+    # The latency comes from a plusarg, which the model reads in its first
+    # evaluation, so it is read after that.
+    await Timer(1, unit="ns")
     latency = int(dut.sense_latency.value)
+    wanted = cocotb.plusargs.get("EFUSE_SENSE_LAT")
+    assert wanted is None or int(wanted) == latency, \
+        "harness latency %d, plusarg %s" % (latency, wanted)
     rng = bench.rng
     array = latency_array(rng)
     first_read = Access(False, NC - 1)
@@ -1322,10 +1328,10 @@ def _build(name, latency):
     return hmb_env
 
 
-def _run(name, latency, cases, label):
+def _run(name, latency, cases, label, plusargs=None):
     hmb_env = _build(name, latency)
     total, failed = hmb_env.sim_run(name, "hmb_rrf_tb", "test_rrf", testcase=cases,
-                                    label=label)
+                                    label=label, plusargs=plusargs)
     log = hmb_env.sim_log(name, label)
     errors = [line.strip() for line in log.splitlines() if " ERROR " in line][:10]
     assert total == len(cases) and failed == 0, "%d of %d cocotb tests failed\n%s\n%s" % (
@@ -1337,6 +1343,9 @@ def test_rrf_bench(case):
     _run("unit_rrf", 2, [case], case)
 
 
+# The eFuse model takes its sense latency at run time, so every latency
+# shares the bench model.
 @pytest.mark.parametrize("latency", SENSE_LATENCIES)
 def test_rrf_sense_latency(latency):
-    _run("unit_rrf_lat%d" % latency, latency, ["sense_latency"], "sense_latency")
+    plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1", "+EFUSE_SENSE_LAT=%d" % latency]
+    _run("unit_rrf", 2, ["sense_latency"], "sense_latency_%d" % latency, plusargs)
