@@ -411,7 +411,9 @@ the distribution read. After every reset the first ``efuse_sense`` must be
 raised in the second cycle with ``rst_n`` high. Fuse records, NEXT, BAD and
 the program pulses are compared with ``hmb_model.fuse``. Each test runs at
 an eFuse sense latency of 2 cycles, and ``sense_latency`` also runs at 1, 3,
-4, 8 and 16 cycles. The tests are listed below.
+4, 8 and 16 cycles. The eFuse model takes these from ``+EFUSE_SENSE_LAT``
+at run time (up to 16 cycles), so one bench model serves every latency. The
+tests are listed below.
 
 .. list-table:: Repair storage bench tests
    :header-rows: 1
