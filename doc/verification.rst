@@ -727,7 +727,9 @@ and the files they serve are listed in section 1.
 A model is rebuilt when its build options or the content of a file that
 Verilator read have changed, and only the C++ files that the change reached
 are compiled again (section 8.3). Regression models are built at Verilator
-``-O2`` with the C++ compiler at ``-O1``.
+``-O2`` with the C++ compiler at ``-O1``. Where ccache is installed, every
+object goes through it (``build/ccache`` unless ``CCACHE_DIR`` is set), so
+the Verilator runtime files are compiled once for all models.
 
 Every model of the testbench top is built with line coverage
 (``--coverage-line``) and user cover points (``--coverage-user``), and each

@@ -799,6 +799,19 @@ def _keep_times(folder, before):
             os.utime(folder / name, ns=(before[name][1], before[name][1]))
 
 
+def _compiler_env():
+    """The environment of a model's make. Objects go through ccache where it
+    is installed, so the Verilator runtime files that every model compiles
+    alike are compiled once. A caller's own ccache settings are kept."""
+    env = dict(os.environ)
+    if shutil.which("ccache") and "OBJCACHE" not in env:
+        env.update(OBJCACHE="ccache", CCACHE_BASEDIR=str(ROOT), CCACHE_NOHASHDIR="1",
+                   CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,"
+                                     "include_file_ctime")
+        env.setdefault("CCACHE_DIR", str(BUILD / "ccache"))
+    return env
+
+
 def _build(spec, folder, sources, file_lists):
     stamp = folder / "inputs.sha1"
     binary = folder / spec["toplevel"]
@@ -823,7 +836,7 @@ def _build(spec, folder, sources, file_lists):
                 _keep_times(folder, before)
                 with JOB_SERVER.slot():
                     status = subprocess.call(make, cwd=folder, stdout=output,
-                                             stderr=subprocess.STDOUT)
+                                             stderr=subprocess.STDOUT, env=_compiler_env())
         if status != 0:
             tail = "\n".join(log.read_text().splitlines()[-30:])
             (folder / "failed").write_text(tail + "\n")
