@@ -709,7 +709,9 @@ mutants-ci run at once, and coverage follows test, whose data it reports.
 All of them take their slots from one make job server of ``HMB_JOBS`` slots
 (the number of CPUs by default), so that lint and elaboration runs, proofs,
 Verilator builds and simulators together stay within it. Lint, elab and
-formal start first and hand their slots to the simulations as they end. Test
+formal start first and hand their slots to the simulations as they end. With
+more than four slots they run at once, and with four or fewer one after
+another in a single slot, so that the model builds start at once. Test
 and mutants-ci start once the Python environment is built, and the mutant
 models are built without coverage. ``make mutants-proofs`` and ``make synth``
 are not part of the CI.
