@@ -189,7 +189,7 @@ def tally(info):
         files[source][3] += 1
     if not files:
         sys.exit("no RTL line in %s" % info)
-    return files, dropped
+    return files, dropped, arms
 
 
 # Verilator names a coverage point's page after the module specialization
@@ -210,9 +210,21 @@ def points(path):
         yield fields, int(found.group(2))
 
 
-def version_arms(models, runs):
+def point_lines(fields):
+    """Source lines of a point: its own line and its S list of lines and
+    ranges (86,150-151)."""
+    lines = set()
+    for item in (fields["l"] + "," + fields.get("S", fields["l"])).split(","):
+        first, _, last = item.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return sorted(lines)
+
+
+def version_arms(models, runs, keys):
     """Branch arms per (model, page), and over every model, keyed as in
-    tally(): a kind of arm on a source line, over the lines of its point."""
+    tally(): a kind of arm on a source line, over the lines of its point.
+    verilator_coverage gives arms only to a line with more than one point,
+    so only the arms of the merged report (keys) are counted."""
     skipped = exclusions()
     names = {folder: "+".join(sorted(items)) for folder, items in models.items()}
     versions = collections.defaultdict(dict)
@@ -225,23 +237,23 @@ def version_arms(models, runs):
             if fields.get("t") not in ("line", "branch") or fields.get("o") == "block" or \
                     not source.startswith("rtl/"):
                 continue
-            first = int(fields["l"])
-            last = int(fields.get("S", first))
             page = fields["page"].split("/", 1)[-1]
             arms = versions[(model, page)]
-            for number in range(first, max(first, last) + 1):
+            for number in point_lines(fields):
                 if excluded(skipped, source, number):
                     continue
                 key = (source, number, fields["o"])
+                if key not in keys:
+                    continue
                 arms[key] = arms.get(key, False) or count > 0
                 merged[key] = merged.get(key, False) or count > 0
     return versions, merged
 
 
-def version_report(models, runs, files):
+def version_report(models, runs, files, keys):
     """Branch arms of every elaborated module version beside the merged
     figure of its source file."""
-    versions, merged = version_arms(models, runs)
+    versions, merged = version_arms(models, runs, keys)
     arm_hit = sum(counts[2] for counts in files.values())
     arm_all = sum(counts[3] for counts in files.values())
     if (sum(merged.values()), len(merged)) != (arm_hit, arm_all):
@@ -253,14 +265,17 @@ def version_report(models, runs, files):
         for source in sorted({key[0] for key in arms}):
             taken = [hit for key, hit in arms.items() if key[0] == source]
             rows[source].append((page, model, sum(taken), len(taken)))
-    lines = ["%-34s %-26s %-24s %15s" % ("File", "Module version", "Model", "Branch arms")]
+    page_width = max([len("Module version")] + [len(row[0]) for items in rows.values()
+                                                 for row in items])
+    model_width = max([len("Model")] + [len(row[1]) for items in rows.values() for row in items])
+    layout = "%%-34s %%-%ds %%-%ds %%5d/%%5d %%5.1f%%%%" % (page_width, model_width)
+    lines = ["%-34s %-*s %-*s %15s" % ("File", page_width, "Module version", model_width,
+                                       "Model", "Branch arms")]
     for source in sorted(rows):
         hit, count = files[source][2], files[source][3]
-        lines.append("%-34s %-26s %-24s %5d/%5d %5.1f%%" % (
-            source, "merged", "", hit, count, percent(hit, count)))
+        lines.append(layout % (source, "merged", "", hit, count, percent(hit, count)))
         for page, model, hit, count in sorted(rows[source]):
-            lines.append("%-34s %-26s %-24s %5d/%5d %5.1f%%" % (
-                "", page, model, hit, count, percent(hit, count)))
+            lines.append(layout % ("", page, model, hit, count, percent(hit, count)))
     (OUTPUT / "versions.txt").write_text("\n".join(lines) + "\n")
     print("\n".join(lines))
     return True
@@ -280,7 +295,7 @@ def table(title, rows):
 
 
 def line_report(info, target):
-    files, dropped = tally(info)
+    files, dropped, keys = tally(info)
     units = collections.defaultdict(lambda: [0, 0, 0, 0])
     for source, counts in files.items():
         for index in range(4):
@@ -293,7 +308,7 @@ def line_report(info, target):
     lines, arms = percent(total[0], total[1]), percent(total[2], total[3])
     print("line coverage %.1f%%, branch coverage %.1f%%, target %d%% for both, "
           "%d lines excluded" % (lines, arms, target, dropped))
-    return files, lines >= target and arms >= target
+    return files, set(keys), lines >= target and arms >= target
 
 
 # =============================================================================
@@ -355,8 +370,8 @@ def report(target):
         count = sum(1 for run in runs if run.model == folder)
         print("  %-24s %3d runs  %s" % ("+".join(sorted(names)), count, folder.name))
     info = merge(OUTPUT / "line", runs)
-    files, lines_met = line_report(info, target)
-    versions_met = version_report(models, runs, files)
+    files, keys, lines_met = line_report(info, target)
+    versions_met = version_report(models, runs, files, keys)
     points_met = cover_report(runs)
     return 0 if lines_met and versions_met and points_met and not problems else 1
 
