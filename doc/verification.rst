@@ -752,11 +752,16 @@ which the test module lists its cases.
 9.3 Run Time
 ------------
 
-The ``.ci/run`` of this release on a clean clone with an empty HOME, on an
-8-core machine that was also running one synthesis job, took 3,411 s. The
-targets ran in parallel and took lint 313 s, elab 382 s, formal 83 s, test
-2,722 s, coverage 3,363 s and mutants-ci 2,756 s (28 rows, four at a time).
-This is over the half-hour aim.
+CI must end within 30 minutes on 8 CPUs and within 90 minutes on 2 CPUs.
+At its end ``.ci/run`` prints the exit status and time of every target, its
+wall time, the CPUs it saw and the CPU time of every process it waited for.
+Every target is stopped after 90 minutes.
+
+The flow of the previous release, which built and ran every top-level model
+a second time for coverage, took 3,411 s on a clean clone on an 8-core
+machine (lint 313 s, elab 382 s, formal 83 s, test 2,722 s, coverage
+3,363 s, mutants-ci 2,756 s). No clean-clone run of the present flow has
+yet finished on a machine that ran nothing else.
 
 10. Coverage
 ============
