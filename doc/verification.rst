@@ -418,7 +418,9 @@ the distribution read. After every reset the first ``efuse_sense`` must be
 raised in the second cycle with ``rst_n`` high. Fuse records, NEXT, BAD and
 the program pulses are compared with ``hmb_model.fuse``. Each test runs at
 an eFuse sense latency of 2 cycles, and ``sense_latency`` also runs at 1, 3,
-4, 8 and 16 cycles. The tests are listed below.
+4, 8 and 16 cycles. The eFuse model takes these from ``+EFUSE_SENSE_LAT``
+at run time (up to 16 cycles), so one bench model serves every latency. The
+tests are listed below.
 
 .. list-table:: Repair storage bench tests
    :header-rows: 1
@@ -956,12 +958,17 @@ they are coarse. A row's time covers its copy, build and test.
 =========================
 
 ``.ci/run`` checks the tools and runs the lint, elab, formal, test, coverage
-and mutants-ci targets from a clean clone. The six targets run at once and
-take their slots from one make job server of ``HMB_JOBS`` slots (the number
-of CPUs by default), so that lint and elaboration runs, proofs, Verilator
-builds and simulators together never exceed it. Lint, elab and formal start
-first, and test, coverage and mutants-ci start once the Python environment is
-built. ``make mutants-proofs`` and ``make synth`` are not part of the CI.
+and mutants-ci targets from a clean clone. Lint, elab, formal, test and
+mutants-ci run at once, and coverage follows test, whose data it reports.
+All of them take their slots from one make job server of ``HMB_JOBS`` slots
+(the number of CPUs by default), so that lint and elaboration runs, proofs,
+Verilator builds and simulators together stay within it. Lint, elab and
+formal start first and hand their slots to the simulations as they end. With
+more than four slots they run at once, and with four or fewer one after
+another in a single slot, so that the model builds start at once. Test
+and mutants-ci start once the Python environment is built, and the mutant
+models are built without coverage. ``make mutants-proofs`` and ``make synth``
+are not part of the CI.
 
 9.1 Models
 ----------
@@ -976,7 +983,15 @@ and the files they serve are listed in section 1.
 A model is rebuilt when its build options or the content of a file that
 Verilator read have changed, and only the C++ files that the change reached
 are compiled again (section 8.3). Regression models are built at Verilator
-``-O2`` with the C++ compiler at ``-O1``.
+``-O2`` with the C++ compiler at ``-O1``. Where ccache is installed, every
+object goes through it (``build/ccache`` unless ``CCACHE_DIR`` is set), so
+the Verilator runtime files are compiled once for all models.
+
+Every model of the testbench top is built with line coverage
+(``--coverage-line``) and user cover points (``--coverage-user``), and each
+top-level run writes its ``coverage.dat`` beside its log, so the regression
+models are also the coverage models (section 10). ``HMB_COVERAGE=0`` builds
+them without coverage. Unit bench models carry no coverage.
 
 9.2 Test Workers
 ----------------
@@ -985,58 +1000,40 @@ are compiled again (section 8.3). Regression models are built at Verilator
 ``--dist loadfile``), so that the builds and simulations of every file start
 together and the job server bounds them. A worker that needs a model being
 built by another worker waits for it. Without pytest-xdist the files run one
-after another.
+after another. The simulators of one worker get their slots in the order in
+which the test module lists its cases.
 
 9.3 Run Time
 ------------
 
-The ``.ci/run`` of this release on a clean clone with an empty HOME, on an
-8-core machine that was also running one synthesis job, took 3,411 s. The
-targets ran in parallel and took lint 313 s, elab 382 s, formal 83 s, test
-2,722 s, coverage 3,363 s and mutants-ci 2,756 s (28 rows, four at a time).
-This is over the half-hour aim.
+CI must end within 30 minutes on 8 CPUs and within 90 minutes on 2 CPUs.
+At its end ``.ci/run`` prints the exit status and time of every target, its
+wall time, the CPUs it saw and the CPU time of every process it waited for.
+Every target is stopped after 90 minutes.
+
+The flow of the previous release, which built and ran every top-level model
+a second time for coverage, took 3,411 s on a clean clone on an 8-core
+machine (lint 313 s, elab 382 s, formal 83 s, test 2,722 s, coverage
+3,363 s, mutants-ci 2,756 s). No clean-clone run of the present flow has
+yet finished on a machine that ran nothing else.
 
 10. Coverage
 ============
 
-``make coverage`` builds every model of the top-level tests a second time
-with Verilator line coverage (``--coverage-line``) and user cover points
-(``--coverage-user``), runs every test of the test modules listed below on
-them, merges the per-run data with ``verilator_coverage`` and reports line,
-branch and cover point coverage. Unit benches are not counted. Only files
+``make coverage`` merges the data that the top-level tests of the last
+``make test`` wrote with ``verilator_coverage`` and reports line, branch and
+cover point coverage. It builds and runs nothing, so it must follow a full
+``make test``. The data comes from the regression models of section 1 (the
+test, diagnosis, options-off and load builds), which carry line coverage
+and user cover points (section 9.1). Unit benches are not counted. Only files
 under ``rtl/`` are counted, and a file counts in every build that compiles
 it, so an option-off generate branch counts only through the option-off
 build.
 
-The coverage builds are listed below.
-
-.. list-table:: Coverage builds
-   :header-rows: 1
-
-   * - Build
-     - Parameters
-     - Test modules
-   * - test
-     - defaults (every option on)
-     - ``test_top``, ``test_fuse``, ``test_tap``, ``test_microcode``,
-       ``test_must_repair``, ``test_commands``, ``test_random``,
-       ``test_stress``
-   * - diagnosis
-     - ``FUSE_EN`` = 0, ``TAP_EN`` = 0
-     - ``test_diag``
-   * - options off
-     - ``FAIL_LOG_EN`` = 0, ``FUSE_EN`` = 0, ``TAP_EN`` = 0
-     - ``fuse_absent``, ``tap_absent``, ``fail_log_absent``
-   * - load
-     - ``rtl/hmb_load.f``, ``WITH_SRAM`` = 0
-     - ``test_power_on``, ``fuse_power_on_load``
-
-``dv/coverage/report.py`` takes the list of test modules and the build of
-each test from the modules themselves, so a test added to a module's list
-joins the coverage run. ``COVERAGE_TESTS`` selects a module, a test
-(``module::test``) or a test name. The models are compiled one after another,
-and the tests of a built model run while the next one compiles. The
-option-off build is compiled with the C++ compiler at ``-O0``.
+``dv/coverage/report.py`` takes the case lists from the top-level test
+modules, so a case added to a module's list is required by the report. A run
+counts when its data is newer than its model. Runs of other testbench-top
+cases are merged as well.
 
 10.1 Figures
 ------------
@@ -1045,11 +1042,18 @@ A line counts when it ran in at least one test. A branch arm is an if,
 else-if or else arm, a case item or a ternary arm of a line, and it counts
 when it was taken in at least one instance of at least one build. Verilator
 writes the arms of every module specialization (each collar type, each
-build) separately, and the report merges them by line and kind of arm. The target is 90% for lines and 90% for branch arms.
-The target fails when either figure is below 90%, when a test fails or
-exports no coverage data, or when a cover point of section 6 is missing or
-never sampled. The per-file table is written to
+build) separately, and the report merges them by line and kind of arm. The
+target is 90% for lines and 90% for branch arms. The target fails when
+either figure is below 90%, when a listed case has no run with coverage
+data, when a run failed or wrote no data, or when a cover point of section
+6 is missing or never sampled. The per-file table is written to
 ``build/coverage/files.txt``.
+
+Beside the merged figure of each file, the report gives the branch arms of
+every elaborated version of its modules, that is every module
+specialization of every model (``build/coverage/versions.txt``). The
+versions are counted from the ``coverage.dat`` records, and their union must
+equal the merged figure, or the target fails.
 
 In the ``.ci/run`` of this release on a clean clone, ``make coverage`` ran
 54 tests on four builds and measured 99.5% of lines (2,783 of 2,797) and
@@ -1084,9 +1088,8 @@ listed below.
 10.3 Cover points
 -----------------
 
-Each test exports its cocotb-coverage database as XML, which the coverage
-run keeps in ``build/coverage/points/coverage/`` apart from the files of a
-regression running beside it. The report adds the
+Each test exports its cocotb-coverage database as XML to
+``build/coverage/``. The report adds the
 hits of every bin over all runs and prints, for every cover point, its
 samples, the bins hit and the bins defined. The cover points of section 6
 must each be defined and sampled at least once. The points of the fuse
