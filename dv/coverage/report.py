@@ -17,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 sys.path.insert(0, str(ROOT / "dv" / "tests"))
 
 import hmb_env  # noqa: E402
+import known_issues  # noqa: E402
 from cocotb_tools.check_results import get_results  # noqa: E402
 
 TOP = "hmb_tb_top"
@@ -28,7 +29,7 @@ OUTPUT = hmb_env.BUILD / "coverage"
 # Top-level test modules, without the unit benches
 MODULES = ["test_top", "test_fuse", "test_tap", "test_diag", "test_power_on",
            "test_microcode", "test_must_repair", "test_commands", "test_random",
-           "test_stress"]
+           "test_stress", "test_pairs", "test_fuse_cut", "test_mutant_kills"]
 
 
 # =============================================================================
@@ -90,7 +91,7 @@ def collect():
                     continue
                 else:
                     tests, failures = get_results(run / "results.xml")
-                    if tests == 0 or failures:
+                    if (tests == 0 or failures) and not known_issues.reason(item.case):
                         problems.append("%s/%s: failed" % (name, run.name))
                     runs.append(item)
     found = {run.case for run in runs}

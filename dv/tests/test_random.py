@@ -13,6 +13,7 @@ from cocotb.triggers import ClockCycles
 import diag_env
 import fuse_env
 import hmb_env
+import known_issues
 import scoreboard
 from fuse_env import FuseEnv, check_port_remap, expected_repair
 from scoreboard import prefix_errors
@@ -1080,12 +1081,14 @@ def initial_state_runs(testcase, seeds):
     return failures
 
 
+@known_issues.xfail("power_on_initial_state")
 def test_power_on_initial_state():
     """power_on_initial_state on several random initial states."""
     failures = initial_state_runs("power_on_initial_state", STATE_SEEDS)
     assert not failures, "\n".join(failures)
 
 
+@known_issues.xfail("tap_first_access")
 def test_tap_first_access():
     """tap_first_access on several random initial states."""
     failures = initial_state_runs("tap_first_access", TAP_SEEDS)

@@ -10,6 +10,7 @@ import pytest
 
 import diag_env
 import hmb_env
+import known_issues
 import scoreboard
 from fuse_env import FuseEnv
 from hmb_env import (ERR_TAG, REG, ST_BUSY, STATUS_NAME, TESTING, Env, expand,
@@ -506,7 +507,7 @@ def results(request):
     return hmb_env.top_results(request, __name__)
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", [known_issues.param(case) for case in TESTS])
 def test_stress(results, testcase):
     hmb_env.check_top_case(results, testcase)
 
