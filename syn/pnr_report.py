@@ -43,6 +43,7 @@ STAGES = [
     "5_2_route",
     "5_3_fillcell",
     "6_1_fill",
+    "6_1_merge",
     "6_report",
 ]
 
