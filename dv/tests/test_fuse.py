@@ -883,10 +883,9 @@ def test_fuse_record_format():
     word = record(3, COLUMN, 2, 0x8F)
     assert word >> 31 == 1 and (word >> 23) & 0xFF == 3 and (word >> 22) & 1 == 1
     assert (word >> 20) & 3 == 2 and (word >> 6) & 0x3FFF == 0x8F
-    for i in range(6):
-        lanes = [6 + i, 12 + i, 18 + i, 24 + i, 30 + i]
-        parity = sum((word >> b) & 1 for b in lanes if b < 32) & 1
-        assert (word >> i) & 1 == parity
+    # bit 5 clear, bits 4:0 the number of 0 bits among bits 31:6
+    zeros = sum(1 for b in range(6, 32) if not (word >> b) & 1)
+    assert (word >> 5) & 1 == 0 and word & 0x1F == zeros
     assert fuse_model.decode(word) == fuse_model.Record(3, COLUMN, 2, 0x8F)
     assert fuse_model.classify(word, descs) == "valid"
     assert fuse_model.classify(0, descs) == "blank"
