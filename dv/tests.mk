@@ -6,7 +6,7 @@ PYTHON      ?= python3
 TOP_TESTS   := dv/tests/test_top.py dv/tests/test_diag.py dv/tests/test_fuse.py \
                dv/tests/test_tap.py dv/tests/test_power_on.py dv/tests/test_sram_model.py
 
-.PHONY: test-top test-top-smoke test-power-on
+.PHONY: test-top test-top-smoke test-power-on test-load
 
 test-top:
 	$(PYTHON) -m pytest -q $(TOP_TESTS)
@@ -16,3 +16,7 @@ test-top-smoke:
 
 test-power-on:
 	$(PYTHON) -m pytest -q dv/tests/test_power_on.py
+
+# load build with its SRAM models, outside the regression
+test-load:
+	HMB_LOAD_TESTS=1 $(PYTHON) -m pytest -q -s dv/tests/test_pairs.py dv/tests/test_fuse_cut.py

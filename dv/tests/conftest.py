@@ -1,8 +1,16 @@
 # =============================================================================
-# conftest.py : job slots shared by the test processes
+# conftest.py : job slots and load-build tests
 # =============================================================================
 
+import os
+
 import hmb_env
+
+# The load-build tests need the 256-collar model with all its SRAM models,
+# whose build takes over an hour, so they run under make test-load and not
+# in the regression.
+if os.environ.get("HMB_LOAD_TESTS") != "1":
+    collect_ignore = ["test_pairs.py", "test_fuse_cut.py"]
 
 
 def pytest_configure(config):
