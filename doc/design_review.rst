@@ -94,7 +94,7 @@ The findings and their status are listed in the table below.
      - A fuse bit only goes from 0 to 1, so a record cut by a reset during FUSE_PROG reads back with some of its 1s missing, and the interleaved 6-bit parity missed any even number of missing 1s in one group. A row record for collar 0x82, programmed from the marker and then from bit 0 upward and cut after bit 23, has bits 24 to 30 blank and read as a valid record for collar 0x00, so it repaired a row of the wrong memory.
      - High
      - Bit 5 is zero and bits 4:0 hold the number of 0 bits among bits 31:6. A missing 1 raises that count or lowers the stored one, so every record with 1s missing is bad. The zero count is registered beside the descriptor lookup at the sense, and added in the set-up cycle of FUSE_PROG.
-     - ``dv/tests/test_fuse_cut.py::test_fuse_cut``, the fuse record cases of ``dv/model/test_model.py``, and the unit bench cases ``test_rrf_bench[fuse_missing_ones]`` (every cut of the program order, single and random missing 1s, pairs of one former parity lane, the collar 0x82 case) and ``test_rrf_bench[reset_mid_program]``.
+     - ``test_fuse_cut[fuse_cut_early_pulses]`` and ``test_fuse_cut[fuse_cut_late_pulses]`` (collar 0x93 of the load build, cut after each of its 15 pulses), the fuse record cases of ``dv/model/test_model.py``, and the unit bench cases ``test_rrf_bench[fuse_missing_ones]`` (every cut of the program order, single and random missing 1s, pairs of one former parity lane, the collar 0x82 case) and ``test_rrf_bench[reset_mid_program]``.
    * - R-15
      - The acknowledge that enters the ``tck`` synchronizer was decoded from the two-bit transfer state of ``hmb_tap_cdc``. A glitch of that decode after a ``clk`` edge could be sampled by ``tck`` as an acknowledge.
      - Medium

@@ -834,8 +834,10 @@ log and the TAP, limited to their files with ``--only``.
 Later draws only add rows, and a new row takes the id after the highest in
 the table. A row leaves the table only when its line is gone or its mutated
 copy does not build. M01, M11 and M27 left because their lines are gone,
-and the 36 rows that remain are more than the 30 the table must hold, so
-nothing was drawn in their place. The catching test of a row is the smallest
+and nothing was drawn in their place. Draws limited to the lines changed
+since the table was drawn (``--since``) added M40 to M45 on the fuse record
+check and the RRF_CMD refusal, M46 on the TAP acknowledge and M47 to M50 on
+the RAM wrappers' macro mapping, so the table holds 47 rows. The catching test of a row is the smallest
 test known to kill it, on a unit bench where the unit has one, because a unit
 bench builds in a fraction of the time of the top level.
 
