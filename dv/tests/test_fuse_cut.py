@@ -10,6 +10,7 @@ from cocotb.triggers import FallingEdge
 
 import fuse_env
 import hmb_env
+import known_issues
 from fuse_env import ROW, FuseEnv, file_errors, fresh_word, program_errors
 from hmb_env import ERR_CMD, ERR_FUSE, ERR_TAG, ID_VALUE, REG, Env
 from hmb_model import fuse as fuse_model
@@ -271,7 +272,7 @@ def results(request):
     return hmb_env.sim_run_many(LOAD_NAME, "hmb_tb_top", "test_fuse_cut", selected, seed)
 
 
-@pytest.mark.parametrize("testcase", TESTS)
+@pytest.mark.parametrize("testcase", [known_issues.param(case) for case in TESTS])
 def test_fuse_cut(results, testcase):
     total, failed = results[testcase]
     log = hmb_env.sim_log(LOAD_NAME, testcase)
