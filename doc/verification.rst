@@ -1016,8 +1016,11 @@ Every target is stopped after 90 minutes.
 The flow of the previous release, which built and ran every top-level model
 a second time for coverage, took 3,411 s on a clean clone on an 8-core
 machine (lint 313 s, elab 382 s, formal 83 s, test 2,722 s, coverage
-3,363 s, mutants-ci 2,756 s). No clean-clone run of the present flow has
-yet finished on a machine that ran nothing else.
+3,363 s, mutants-ci 2,756 s). A clean-clone run of the present flow took
+2,375 s on 8 CPUs (lint 364 s, elab 614 s, formal 116 s, test 2,249 s,
+coverage 71 s after test, mutants-ci 2,064 s), over the 30-minute limit,
+on a machine that also ran two low-priority simulations. No run restricted
+to two CPUs has finished.
 
 10. Coverage
 ============

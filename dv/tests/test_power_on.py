@@ -92,4 +92,4 @@ def test_power_on_load():
         ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
          "dv/tb/hmb_tb_top.sv"],
         file_lists=["rtl/hmb_load.f"] + (["rtl/hmb_sva.f"] if SVA else []),
-        parameters={"WITH_SRAM": 0})
+        parameters={"WITH_SRAM": 0}, testcase="power_on_load_time")
