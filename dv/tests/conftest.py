@@ -7,8 +7,8 @@ import os
 import hmb_env
 
 # The load-build tests need the 256-collar model with all its SRAM models,
-# whose build takes over an hour, so they run under make test-load and not
-# in the regression.
+# which took about 45 minutes to build on a shared machine, so they run under
+# make test-load and not in the regression.
 if os.environ.get("HMB_LOAD_TESTS") != "1":
     collect_ignore = ["test_pairs.py", "test_fuse_cut.py"]
 
