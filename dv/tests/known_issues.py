@@ -11,9 +11,6 @@ FUSE_CUT = ("on the load build FUSE_PROG of the collar 0x93 spare gives no pulse
             "within 20,000 cycles, before the first cut")
 
 KNOWN_FAILURES = {
-    "every_read_fails": (
-        "with eight memories started together and every read failing, one "
-        "memory's March C overhead is 18 cycles, over the 16 of interface 6.5"),
     "power_on_initial_state": (
         "on two random initial states a bound checker fires on the clock edge "
         "that the simulator evaluates before the testbench drives rst_n low"),

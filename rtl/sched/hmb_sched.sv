@@ -27,6 +27,7 @@ module hmb_sched
   localparam int unsigned MEM_IDX_W = (NUM_COLLARS > 1) ? $clog2(NUM_COLLARS) : 1;
   localparam int unsigned ROUND_W = 3;
   localparam int unsigned OUTSTAND_W = COLLAR_W + 1;
+  localparam int unsigned BATCH_CNT_W = $clog2(NUM_SLOTS + 1);
 
   typedef enum logic [3:0] {
     IDLE,
@@ -170,7 +171,7 @@ module hmb_sched
   // Candidate preparation
   // ===========================================================================
   // While idle the prep stage follows ENABLE, BUDGET and the RRF, so the
-  // first memories wait in the ready queue with their spare counts. It starts
+  // first batch waits in the ready queue with its spare counts. It starts
   // over on any change of them and while a register access to the RRF is
   // pending, and it keeps its own reads off the port meanwhile.
   logic        [   BUDGET_W-1:0] budget_q;
@@ -196,38 +197,65 @@ module hmb_sched
     end
   end
 
-  hmb_sched_prep u_prep (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .load      (prep_load),
-      .load_mask (prep_mask),
-      .flush     (prep_flush),
-      .budget    (run.budget),
-      .skip_en   (state == RUN),
-      .read_en   (prep_read_en),
-      .changed   (prep_changed),
-      .idle      (prep_idle),
-      .rrf_req   (prep_req),
-      .rrf_addr  (prep_addr),
-      .rrf_gnt   (prep_gnt),
-      .rrf_rvalid(prep_rvalid),
-      .rrf_rdata (rrf.rdata),
-      .skip_valid(skip_valid),
-      .skip_mem  (skip_mem),
-      .head_valid(head_valid),
-      .head_mem  (head_mem),
-      .head_desc (head_desc),
-      .head_rows (head_rows),
-      .head_cols (head_cols),
-      .head_pop  (head_pop)
+  // first batch
+  logic                                     batch_ready;
+  logic                                     batch_take;
+  logic  [  NUM_SLOTS-1:0]                  batch_valid;
+  logic  [  NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem;
+  desc_t [  NUM_SLOTS-1:0]                  batch_desc;
+  logic  [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_rows;
+  logic  [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_cols;
+  logic  [BATCH_CNT_W-1:0]                  batch_count;
+  logic  [   BUDGET_W-1:0]                  batch_weight;
+  logic  [NUM_COLLARS-1:0]                  batch_mask;
+
+  hmb_sched_prep #(
+      .BATCH_CNT_W(BATCH_CNT_W)
+  ) u_prep (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (prep_load),
+      .load_mask   (prep_mask),
+      .flush       (prep_flush),
+      .budget      (run.budget),
+      .skip_en     (state == RUN),
+      .read_en     (prep_read_en),
+      .changed     (prep_changed),
+      .idle        (prep_idle),
+      .rrf_req     (prep_req),
+      .rrf_addr    (prep_addr),
+      .rrf_gnt     (prep_gnt),
+      .rrf_rvalid  (prep_rvalid),
+      .rrf_rdata   (rrf.rdata),
+      .skip_valid  (skip_valid),
+      .skip_mem    (skip_mem),
+      .head_valid  (head_valid),
+      .head_mem    (head_mem),
+      .head_desc   (head_desc),
+      .head_rows   (head_rows),
+      .head_cols   (head_cols),
+      .head_pop    (head_pop),
+      .batch_en    (ready_idle),
+      .batch_take  (batch_take),
+      .batch_ready (batch_ready),
+      .batch_valid (batch_valid),
+      .batch_mem   (batch_mem),
+      .batch_desc  (batch_desc),
+      .batch_rows  (batch_rows),
+      .batch_cols  (batch_cols),
+      .batch_count (batch_count),
+      .batch_weight(batch_weight),
+      .batch_mask  (batch_mask)
   );
 
   // ===========================================================================
   // Slots
   // ===========================================================================
-  // The queue head starts in the acceptance cycle, so the mode is taken from
-  // the command there. DIAG runs one memory at a time, so a start waits for
-  // every slot to be free and always takes slot 0.
+  // TEST and REPAIR start the prepared batch on every slot it fills in the
+  // acceptance cycle, so the mode is taken from the command there. Later
+  // memories start one per cycle from the queue head. DIAG runs one memory
+  // at a time, so a start waits for every slot to be free and always takes
+  // slot 0.
   run_mode_e start_mode;
   logic      start_diag;
   logic      start_open;
@@ -235,22 +263,30 @@ module hmb_sched
   assign start_mode  = clear_all ? accept_mode : round_mode;
   assign start_diag  = clear_all ? accept_diag : diag_cmd;
   assign start_open  = ((state == RUN) || clear_all) && !accept_abort;
-  assign start_allow = start_open && (!start_diag || slots_idle);
+  assign batch_take  = (accept_test || accept_repair) && batch_ready;
+  assign start_allow = start_open && (!start_diag || slots_idle) && !batch_take;
 
   hmb_sched_slots u_slots (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .allow     (start_allow),
-      .mode      (start_mode),
-      .budget    (run.budget),
-      .head_valid(head_valid),
-      .head_mem  (head_mem),
-      .head_desc (head_desc),
-      .head_rows (head_rows),
-      .head_cols (head_cols),
-      .head_pop  (head_pop),
-      .slot      (slot),
-      .slots_idle(slots_idle)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .allow       (start_allow),
+      .mode        (start_mode),
+      .budget      (run.budget),
+      .head_valid  (head_valid),
+      .head_mem    (head_mem),
+      .head_desc   (head_desc),
+      .head_rows   (head_rows),
+      .head_cols   (head_cols),
+      .head_pop    (head_pop),
+      .batch_take  (batch_take),
+      .batch_valid (batch_valid),
+      .batch_mem   (batch_mem),
+      .batch_desc  (batch_desc),
+      .batch_rows  (batch_rows),
+      .batch_cols  (batch_cols),
+      .batch_weight(batch_weight),
+      .slot        (slot),
+      .slots_idle  (slots_idle)
   );
 
   // ===========================================================================
@@ -359,19 +395,22 @@ module hmb_sched
   // ===========================================================================
   // Run sequencing
   // ===========================================================================
-  logic        run_end;
-  logic        done;
-  logic        cmd_err;
-  logic        abort_pulse;
-  logic        fuse_abort;
-  logic        sense_start;
-  logic        prog_start;
-  logic        diag_arm;
-  logic        diag_resume;
-  logic [31:0] run_count;
-  logic [31:0] run_cycles;
-  logic        load_req;
+  logic                  run_end;
+  logic                  done;
+  logic                  cmd_err;
+  logic                  abort_pulse;
+  logic                  fuse_abort;
+  logic                  sense_start;
+  logic                  prog_start;
+  logic                  diag_arm;
+  logic                  diag_resume;
+  logic [          31:0] run_count;
+  logic [          31:0] run_cycles;
+  logic                  load_req;
 
+  logic [OUTSTAND_W-1:0] started;
+
+  assign started    = batch_take ? OUTSTAND_W'(batch_count) : OUTSTAND_W'(head_pop);
   assign next_round = (state == ROUND_LOAD) && load.done && !abort_seen && !accept_abort;
 
   always_ff @(posedge clk) begin
@@ -393,7 +432,7 @@ module hmb_sched
       load_req <= 1'b0;
 
       // outstanding reports
-      outstanding <= outstanding + OUTSTAND_W'(head_pop) - OUTSTAND_W'(report.valid);
+      outstanding <= outstanding + started - OUTSTAND_W'(report.valid);
 
       // A resume is taken once per stop. STOPPED drops in the cycle after
       // the RESUME, before the sequencer has cleared its stop.
@@ -528,6 +567,8 @@ module hmb_sched
       .start_valid    (head_pop),
       .start_mem      (head_mem),
       .start_retest   (repair_cmd && (round != ROUND_W'(1)) && !clear_all),
+      .batch_start    (batch_take),
+      .batch_mask     (batch_mask),
       .skip_valid     (skip_valid),
       .skip_mem       (skip_mem),
       .report_valid   (final_valid),

@@ -5,7 +5,9 @@
 module hmb_sched_prep
   import hmb_pkg::*;
   import hmb_build_pkg::*;
-(
+#(
+    parameter int unsigned BATCH_CNT_W = $clog2(NUM_SLOTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -36,16 +38,32 @@ module hmb_sched_prep
     output desc_t                   head_desc,
     output logic  [SPARE_CNT_W-1:0] head_rows,
     output logic  [SPARE_CNT_W-1:0] head_cols,
-    input  logic                    head_pop
+    input  logic                    head_pop,
+
+    // first batch, prepared while idle
+    input  logic                                     batch_en,
+    input  logic                                     batch_take,
+    output logic                                     batch_ready,
+    output logic  [  NUM_SLOTS-1:0]                  batch_valid,
+    output logic  [  NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem,
+    output desc_t [  NUM_SLOTS-1:0]                  batch_desc,
+    output logic  [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_rows,
+    output logic  [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_cols,
+    output logic  [BATCH_CNT_W-1:0]                  batch_count,
+    output logic  [   BUDGET_W-1:0]                  batch_weight,
+    output logic  [NUM_COLLARS-1:0]                  batch_mask
 );
 
   // ===========================================================================
   // Parameters and types
   // ===========================================================================
-  localparam int unsigned QUEUE_DEPTH = 4;
-  localparam int unsigned QUEUE_W = $clog2(QUEUE_DEPTH);
+  // The queue holds a whole first batch, and at least four entries so that
+  // one memory can start per cycle behind the two reads in flight.
+  localparam int unsigned QUEUE_MIN = (NUM_SLOTS > 4) ? NUM_SLOTS : 4;
+  localparam int unsigned QUEUE_W = $clog2(QUEUE_MIN);
+  localparam int unsigned QUEUE_DEPTH = 1 << QUEUE_W;
   localparam int unsigned FLIGHT = 2;
-  localparam int unsigned COUNT_W = 3;
+  localparam int unsigned COUNT_W = QUEUE_W + 2;
 
   typedef struct packed {
     logic [COLLAR_W-1:0]    mem;
@@ -208,12 +226,14 @@ module hmb_sched_prep
   logic                     queue_empty;
   logic                     queue_push;
   logic                     queue_pop;
+  logic   [      QUEUE_W:0] queue_taken;
   entry_t                   queue_head;
   entry_t                   head;
 
   assign queue_empty = (queue_count == '0);
   assign queue_push  = ready_push && !(queue_empty && head_pop);
   assign queue_pop   = head_pop && !queue_empty;
+  assign queue_taken = batch_take ? (QUEUE_W + 1)'(batch_count) : (QUEUE_W + 1)'(queue_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n || discard) begin
@@ -222,8 +242,8 @@ module hmb_sched_prep
       queue_count <= '0;
     end else begin
       queue_write <= queue_write + QUEUE_W'(queue_push);
-      queue_read  <= queue_read + QUEUE_W'(queue_pop);
-      queue_count <= queue_count + (QUEUE_W + 1)'(queue_push) - (QUEUE_W + 1)'(queue_pop);
+      queue_read  <= queue_read + QUEUE_W'(queue_taken);
+      queue_count <= queue_count + (QUEUE_W + 1)'(queue_push) - queue_taken;
     end
   end
 
@@ -242,5 +262,52 @@ module hmb_sched_prep
   assign head_cols  = head.cols;
 
   assign idle       = pick_idle && !check_valid && (flight_count == '0) && queue_empty;
+
+  // ===========================================================================
+  // First batch
+  // ===========================================================================
+  // Nothing leaves the queue while idle, so batch entry k is queue entry k.
+  // The first entry that does not join closes the batch, which keeps the
+  // strict order. The weight sum is checked against BUDGET at the push, which
+  // holds because a BUDGET change restarts the preparation.
+  localparam int unsigned MEM_IDX_W = (NUM_COLLARS > 1) ? $clog2(NUM_COLLARS) : 1;
+
+  logic                 batch_open;
+  logic                 batch_join;
+  logic [ BUDGET_W-1:0] batch_sum;
+  logic [   BUDGET_W:0] batch_after;
+  logic [MEM_IDX_W-1:0] join_index;
+
+  assign batch_after = {1'b0, batch_sum} + (BUDGET_W + 1)'(flight[1].desc.weight);
+  assign join_index = flight[1].mem[MEM_IDX_W-1:0];
+  assign batch_join  = batch_en && batch_open && ready_push
+      && (batch_count < BATCH_CNT_W'(NUM_SLOTS)) && (batch_after <= {1'b0, budget});
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || discard || batch_take || head_pop) begin
+      batch_open  <= 1'b1;
+      batch_valid <= '0;
+      batch_count <= '0;
+      batch_sum   <= '0;
+      batch_mask  <= '0;
+    end else if (batch_join) begin
+      batch_valid            <= {batch_valid[NUM_SLOTS-2:0], 1'b1};
+      batch_count            <= batch_count + 1'b1;
+      batch_sum              <= batch_after[BUDGET_W-1:0];
+      batch_mask[join_index] <= 1'b1;
+    end else if (ready_push) begin
+      batch_open <= 1'b0;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_batch
+    assign batch_mem[s]  = queue[s].mem;
+    assign batch_desc[s] = queue[s].desc;
+    assign batch_rows[s] = queue[s].rows;
+    assign batch_cols[s] = queue[s].cols;
+  end
+
+  assign batch_ready  = batch_valid[0] && !discard;
+  assign batch_weight = batch_sum;
 
 endmodule

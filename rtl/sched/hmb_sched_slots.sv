@@ -22,6 +22,15 @@ module hmb_sched_slots
     input  logic  [SPARE_CNT_W-1:0] head_cols,
     output logic                    head_pop,
 
+    // first batch, all slots at once
+    input logic                                   batch_take,
+    input logic  [NUM_SLOTS-1:0]                  batch_valid,
+    input logic  [NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem,
+    input desc_t [NUM_SLOTS-1:0]                  batch_desc,
+    input logic  [NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_rows,
+    input logic  [NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_cols,
+    input logic  [ BUDGET_W-1:0]                  batch_weight,
+
     // slot side
     hmb_slot_if.sched slot,
 
@@ -102,6 +111,21 @@ module hmb_sched_slots
   assign head_pop     = allow && head_valid && free_found && fits;
   assign slots_idle   = (slot_busy == '0);
 
+  // Slot s takes either the queue head, when it is the lowest free slot, or
+  // batch entry s. A batch is taken only while every slot is free, so batch
+  // entry s is also the lowest free slot of its turn.
+  logic [NUM_SLOTS-1:0] head_to;
+  logic [NUM_SLOTS-1:0] batch_to;
+  logic [NUM_SLOTS-1:0] take;
+
+  always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      head_to[s]  = head_pop && (free_slot == SLOT_IDX_W'(s));
+      batch_to[s] = batch_take && batch_valid[s];
+      take[s]     = head_to[s] || batch_to[s];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_busy   <= '0;
@@ -109,14 +133,21 @@ module hmb_sched_slots
       weight_used <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if (head_pop && (free_slot == SLOT_IDX_W'(s))) begin
+        if (batch_to[s]) begin
+          slot_busy[s]   <= 1'b1;
+          slot_weight[s] <= batch_desc[s].weight;
+        end else if (head_to[s]) begin
           slot_busy[s]   <= 1'b1;
           slot_weight[s] <= head_weight;
         end else if (released[s]) begin
           slot_busy[s] <= 1'b0;
         end
       end
-      weight_used <= head_pop ? weight_added : weight_kept;
+      if (batch_take) begin
+        weight_used <= batch_weight;
+      end else begin
+        weight_used <= head_pop ? weight_added : weight_kept;
+      end
     end
   end
 
@@ -129,9 +160,7 @@ module hmb_sched_slots
     if (!rst_n) begin
       start <= '0;
     end else begin
-      for (int s = 0; s < NUM_SLOTS; s++) begin
-        start[s] <= head_pop && (free_slot == SLOT_IDX_W'(s));
-      end
+      start <= take;
     end
   end
 
@@ -149,7 +178,13 @@ module hmb_sched_slots
         run_mode   <= MODE_TEST;
         rows_avail <= '0;
         cols_avail <= '0;
-      end else if (head_pop && (free_slot == SLOT_IDX_W'(s))) begin
+      end else if (batch_to[s]) begin
+        mem        <= batch_mem[s];
+        desc       <= batch_desc[s];
+        run_mode   <= mode;
+        rows_avail <= batch_rows[s];
+        cols_avail <= batch_cols[s];
+      end else if (head_to[s]) begin
         mem        <= head_mem;
         desc       <= head_desc;
         run_mode   <= mode;

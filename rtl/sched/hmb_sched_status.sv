@@ -17,6 +17,10 @@ module hmb_sched_status
     input logic [COLLAR_W-1:0] start_mem,
     input logic                start_retest,
 
+    // first batch started together
+    input logic                   batch_start,
+    input logic [NUM_COLLARS-1:0] batch_mask,
+
     // memory over budget
     input logic                skip_valid,
     input logic [COLLAR_W-1:0] skip_mem,
@@ -52,13 +56,13 @@ module hmb_sched_status
   mem_status_e [NUM_COLLARS-1:0] status;
   logic                          withdraw_repaired;
 
-  // The first start of a run can fall in the acceptance cycle, so a start
-  // wins over the clear.
+  // The first starts of a run fall in the acceptance cycle, so a start wins
+  // over the clear.
   always_ff @(posedge clk) begin
     for (int mem = 0; mem < NUM_COLLARS; mem++) begin
       if (!rst_n) begin
         status[mem] <= ST_NOT_TESTED;
-      end else if (start_valid && (start_mem == COLLAR_W'(mem))) begin
+      end else if ((start_valid && (start_mem == COLLAR_W'(mem))) || (batch_start && batch_mask[mem])) begin
         status[mem] <= ST_TESTING;
       end else if (clear_all) begin
         status[mem] <= ST_NOT_TESTED;

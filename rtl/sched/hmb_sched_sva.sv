@@ -9,45 +9,56 @@ module hmb_sched_sva
     parameter int unsigned NUM_COLLARS = 16,
     parameter int unsigned MEM_IDX_W   = 4,
     parameter int unsigned SLOT_IDX_W  = 3,
-    parameter int unsigned OUTSTAND_W  = 9
+    parameter int unsigned OUTSTAND_W  = 9,
+    parameter int unsigned QUEUE_W     = $clog2((NUM_SLOTS > 4) ? NUM_SLOTS : 4),
+    parameter int unsigned BATCH_CNT_W = 4
 ) (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   head_pop,
-    input logic [  MEM_IDX_W-1:0] head_index,
-    input logic [ SLOT_IDX_W-1:0] free_slot,
-    input logic [  NUM_SLOTS-1:0] slot_busy,
-    input logic [  NUM_SLOTS-1:0] slot_start,
-    input logic [  NUM_SLOTS-1:0] slot_released,
-    input logic [   BUDGET_W-1:0] weight_used,
-    input logic [   BUDGET_W-1:0] budget,
-    input logic                   running,
-    input logic                   report_valid,
-    input logic [ OUTSTAND_W-1:0] outstanding,
-    input logic                   done,
-    input logic                   busy,
-    input logic                   rrf_req,
-    input logic                   rrf_gnt,
-    input logic                   rrf_we,
-    input logic [   COLLAR_W-1:0] rrf_addr,
-    input logic                   rrf_access,
-    input logic                   prep_req,
-    input logic                   skip_valid,
-    input logic [NUM_COLLARS-1:0] enable,
-    input logic                   ready_idle,
-    input logic                   first_round,
-    input logic                   pick_load,
-    input logic                   pick_take,
-    input logic [   COLLAR_W-1:0] pick_mem,
-    input logic [            2:0] queue_count,
-    input logic                   diag_run,
-    input logic                   stopped,
-    input logic                   fuse_prog,
-    input logic                   diag_arm,
-    input logic                   diag_resume,
-    input logic                   sense_start,
-    input logic                   prog_start,
-    input logic                   fuse_abort
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input logic                                 head_pop,
+    input logic [  MEM_IDX_W-1:0]               head_index,
+    input logic [   COLLAR_W-1:0]               head_mem_id,
+    input logic [ SLOT_IDX_W-1:0]               free_slot,
+    input logic [  NUM_SLOTS-1:0]               slot_busy,
+    input logic [  NUM_SLOTS-1:0]               slot_start,
+    input logic [  NUM_SLOTS-1:0]               slot_released,
+    input logic [   BUDGET_W-1:0]               weight_used,
+    input logic [   BUDGET_W-1:0]               budget,
+    input logic                                 running,
+    input logic                                 report_valid,
+    input logic [ OUTSTAND_W-1:0]               outstanding,
+    input logic                                 done,
+    input logic                                 busy,
+    input logic                                 rrf_req,
+    input logic                                 rrf_gnt,
+    input logic                                 rrf_we,
+    input logic [   COLLAR_W-1:0]               rrf_addr,
+    input logic                                 rrf_access,
+    input logic                                 prep_req,
+    input logic                                 skip_valid,
+    input logic [NUM_COLLARS-1:0]               enable,
+    input logic                                 ready_idle,
+    input logic                                 first_round,
+    input logic                                 pick_load,
+    input logic                                 pick_take,
+    input logic [   COLLAR_W-1:0]               pick_mem,
+    input logic [      QUEUE_W:0]               queue_count,
+    input logic [    QUEUE_W-1:0]               queue_read,
+    input logic [    QUEUE_W-1:0]               queue_write,
+    input logic                                 batch_take,
+    input logic                                 batch_join,
+    input logic [  NUM_SLOTS-1:0]               batch_valid,
+    input logic [  NUM_SLOTS-1:0][COLLAR_W-1:0] batch_mem,
+    input logic [BATCH_CNT_W-1:0]               batch_count,
+    input logic [   BUDGET_W-1:0]               batch_weight,
+    input logic                                 diag_run,
+    input logic                                 stopped,
+    input logic                                 fuse_prog,
+    input logic                                 diag_arm,
+    input logic                                 diag_resume,
+    input logic                                 sense_start,
+    input logic                                 prog_start,
+    input logic                                 fuse_abort
 );
 
   default clocking cb @(posedge clk);
@@ -58,8 +69,9 @@ module hmb_sched_sva
   // ===========================================================================
   // Slot grant
   // ===========================================================================
+  // Only the batch of the acceptance cycle starts more than one slot.
   a_start_onehot :
-  assert property ($onehot0(slot_start));
+  assert property (!$past(batch_take) |-> $onehot0(slot_start));
 
   a_start_free_slot :
   assert property (head_pop |-> !slot_busy[free_slot]);
@@ -88,7 +100,7 @@ module hmb_sched_sva
   assert property (!busy |-> weight_used == '0 && slot_busy == '0);
 
   a_report_expected :
-  assert property (report_valid |-> outstanding != '0 || head_pop);
+  assert property (report_valid |-> outstanding != '0 || head_pop || batch_take);
 
   a_done_pulse :
   assert property (done |=> !done);
@@ -125,7 +137,7 @@ module hmb_sched_sva
   assert property (pick_take && picked_q && !pick_load |-> pick_mem > last_pick_q);
 
   a_queue_bound :
-  assert property (queue_count <= 3'd4);
+  assert property (queue_count <= (QUEUE_W + 1)'(1 << QUEUE_W));
 
   // An ENABLE change while idle reloads the pick within a cycle, so the
   // first round never starts a memory that is not enabled.
@@ -137,6 +149,69 @@ module hmb_sched_sva
 
   a_skip_running :
   assert property (skip_valid |-> running);
+
+  // ===========================================================================
+  // First batch
+  // ===========================================================================
+  a_batch_all_free :
+  assert property (batch_take |-> slot_busy == '0 && weight_used == '0 && !head_pop);
+
+  a_batch_queue_front :
+  assert property (batch_take |-> queue_read == '0 && queue_count >= (QUEUE_W + 1)'(batch_count));
+
+  a_batch_join_position :
+  assert property (batch_join |-> queue_write == QUEUE_W'(batch_count));
+
+  a_batch_contiguous :
+  assert property ((batch_valid & (batch_valid + 1'b1)) == '0);
+
+  a_batch_count :
+  assert property ($countones(batch_valid) == int'(batch_count));
+
+  a_batch_budget :
+  assert property (batch_take |-> batch_weight <= budget);
+
+  a_batch_first_round :
+  assert property (batch_take |-> first_round && !diag_run);
+
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_batch
+    a_batch_enabled :
+    assert property (batch_take && batch_valid[k] |-> enable[batch_mem[k][MEM_IDX_W-1:0]]);
+
+    if (k > 0) begin : g_order
+      a_batch_ascending :
+      assert property (batch_take && batch_valid[k] |-> batch_mem[k] > batch_mem[k-1]);
+    end
+  end
+
+  // Starts of a round are in strictly ascending memory order, batch included.
+  logic                started_q;
+  logic [COLLAR_W-1:0] last_start_q;
+  logic [COLLAR_W-1:0] batch_last;
+
+  always_comb begin
+    batch_last = '0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (batch_valid[k]) begin
+        batch_last = batch_mem[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || pick_load) begin
+      started_q <= 1'b0;
+    end else if (batch_take) begin
+      started_q    <= 1'b1;
+      last_start_q <= batch_last;
+    end else if (head_pop) begin
+      started_q    <= 1'b1;
+      last_start_q <= head_mem_id;
+    end
+  end
+
+  a_start_ascending :
+  assert property (head_pop && started_q && !pick_load |-> head_mem_id > last_start_q);
 
   // ===========================================================================
   // Diagnosis and fuse commands
@@ -169,12 +244,14 @@ bind hmb_sched hmb_sched_sva #(
     .NUM_COLLARS(hmb_build_pkg::NUM_COLLARS),
     .MEM_IDX_W  (MEM_IDX_W),
     .SLOT_IDX_W ((hmb_build_pkg::NUM_SLOTS > 1) ? $clog2(hmb_build_pkg::NUM_SLOTS) : 1),
-    .OUTSTAND_W (OUTSTAND_W)
+    .OUTSTAND_W (OUTSTAND_W),
+    .BATCH_CNT_W(BATCH_CNT_W)
 ) u_sched_sva (
     .clk          (clk),
     .rst_n        (rst_n),
     .head_pop     (head_pop),
     .head_index   (head_mem[MEM_IDX_W-1:0]),
+    .head_mem_id  (head_mem),
     .free_slot    (u_slots.free_slot),
     .slot_busy    (u_slots.slot_busy),
     .slot_start   (u_slots.start),
@@ -200,6 +277,14 @@ bind hmb_sched hmb_sched_sva #(
     .pick_take    (u_prep.pick_take),
     .pick_mem     (u_prep.pick_mem),
     .queue_count  (u_prep.queue_count),
+    .queue_read   (u_prep.queue_read),
+    .queue_write  (u_prep.queue_write),
+    .batch_take   (batch_take),
+    .batch_join   (u_prep.batch_join),
+    .batch_valid  (batch_valid),
+    .batch_mem    (batch_mem),
+    .batch_count  (batch_count),
+    .batch_weight (batch_weight),
     .diag_run     (diag_cmd && active),
     .stopped      (run.stopped),
     .fuse_prog    (state == FUSE_PROG),
