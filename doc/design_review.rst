@@ -110,3 +110,8 @@ The findings and their status are listed in the table below.
      - Medium
      - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
      - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
+   * - R-18
+     - Eight memories started by one REPAIR started one cycle apart in collar order, so the seventh (collar 6, distance 6) issued its last March C operation 18 cycles after 11N from the CMD write, over the 16 cycles of the specification. The other seven took 6 to 16 cycles.
+     - Medium
+     - While idle, the queue entries that fit one slot each within BUDGET, in collar-ID order, form the first batch with their weight sum. TEST and REPAIR start every batch memory in the acceptance cycle, entry k on slot k. Later memories start one per cycle from the queue head when a slot frees, so the strict order, the budget and the lowest free slot are unchanged. The scheduler checker covers the batch (``a_batch_all_free``, ``a_batch_ascending``, ``a_start_ascending``).
+     - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. The batch of n memories needs the CMD write n + 6 cycles after the last ENABLE change (interface specification, section 6.5), because its memories are prepared one per cycle.

@@ -19,11 +19,11 @@ abort. It is made of five submodules and a control state machine.
      - Ascending walk over a memory mask, one memory per cycle. Used for the
        start order and for the fresh-flag walk.
    * - ``hmb_sched_prep``
-     - Descriptor check, RRF read of the spare counts and a four-entry queue
-       of memories ready to start.
+     - Descriptor check, RRF read of the spare counts, a queue of memories
+       ready to start and the first batch.
    * - ``hmb_sched_slots``
-     - Slot occupancy, power weight in use, start decision and the per-slot
-       start registers.
+     - Slot occupancy, power weight in use, start decision, batch start and
+       the per-slot start registers.
    * - ``hmb_sched_status``
      - Status of every memory (4 bits each, in flops) and the four result
        counters.
@@ -138,10 +138,12 @@ head in the same cycle.
 The slot stage starts the queue head when a slot is free and the weight in
 use plus the head's weight is at most BUDGET. It takes the lowest free slot
 and registers ``slot.start`` with ``mem``, ``desc``, ``mode``, ``rows_avail``
-and ``cols_avail``. The status becomes TESTING in the same cycle. Only the
-queue head can start, so memories start in ascending ID order and a later
-memory never passes a waiting one. The queue and the reads in flight hold up
-to four memories, so one memory can start per cycle while slots are free.
+and ``cols_avail``. The status becomes TESTING in the same cycle. Apart from
+the first batch (3.2), only the queue head can start, so memories start in
+ascending ID order and a later memory never passes a waiting one. The queue
+has eight entries (four in a build with four slots or fewer), and the queue
+and the reads in flight together never hold more, so one memory can start
+per cycle while slots are free.
 
 A slot stays occupied, and its weight in use, from its start until
 ``slot.released``. The per-slot outputs other than ``start`` hold their value
@@ -153,8 +155,8 @@ until the next start on that slot.
 While the scheduler is idle after the power-on sequence, the pick, check and
 read stages run on the ENABLE mask as if a run had started, except that no
 memory is skipped and none is started. The ready queue therefore holds the
-first enabled memories with their spare counts when the command arrives, and
-the queue head starts in the acceptance cycle. ENABLE, BUDGET and the RRF
+first enabled memories with their spare counts when the command arrives.
+ENABLE, BUDGET and the RRF
 change only while idle. The preparation starts over from the current ENABLE
 mask when it is entered, in the first cycle in which BUDGET differs from its
 value one cycle earlier, in every cycle of ``run.rrf_access``, and in the
@@ -165,8 +167,26 @@ earliest one cycle after ENABLE shows a new value, so the reload comes in the
 acceptance cycle at the latest, and nothing starts in a reload cycle. During ``run.rrf_access`` the scheduler raises no new RRF request, so
 the register access is served before the next read.
 
+The entries that enter the queue while idle also form the first batch. An
+entry joins the batch when every earlier entry has joined, fewer than
+``NUM_SLOTS`` entries have joined and the weight sum of the batch with its own
+weight is at most BUDGET. The first entry that does not join closes the
+batch. Because nothing leaves the queue while idle, batch entry ``k`` is queue
+entry ``k``.
+
+TEST and REPAIR start the whole batch in the acceptance cycle. Batch entry
+``k`` takes slot ``k``, every batch memory becomes TESTING and the weight in
+use becomes the batch sum. Every slot is free while idle, so each batch
+memory takes the slot that the one-per-cycle rule of section 3.1 would have
+given it, and the order and budget rules hold as in that rule. The queue
+entries left over and the memories prepared later start from the queue head
+as in section 3.1, beginning in the cycle after the acceptance. DIAG does not
+use the batch and starts its first memory from the queue head.
+
 The stages of the preparation are listed below. Cycle 0 is the cycle in
 which it starts over, with no higher-priority requester at the RRF port.
+Memory ``k`` (from 1) of the mask moves through the stages ``k - 1`` cycles
+after the first.
 
 .. list-table:: Preparation pipeline
    :header-rows: 1
@@ -183,16 +203,19 @@ which it starts over, with no higher-priority requester at the RRF port.
    * - 3
      - Budget check, RRF read granted.
    * - 5
-     - RRF word returned, spares left, memory at the queue head.
+     - RRF word returned, spares left, memory in the queue and the batch.
 
-A command accepted in cycle 5 or later starts its first memory in the
-acceptance cycle. One accepted earlier waits for the preparation in place.
+For a batch of ``n`` memories, a command accepted in cycle ``5 + n`` or later
+starts the whole batch in the acceptance cycle. One accepted in cycle 6 up to
+``4 + n`` starts the memories already in the queue in the acceptance cycle,
+and each later memory in the cycle after its RRF word returns. One accepted
+earlier starts each memory in the cycle its word returns.
 
 3.3 Start latency
 -----------------
 
-The start pipeline of a run accepted with the preparation complete is given
-below.
+The start pipeline of a TEST or REPAIR accepted with the batch complete is
+given below.
 
 .. list-table:: Start pipeline
    :header-rows: 1
@@ -200,9 +223,10 @@ below.
    * - Cycle
      - Stage
    * - 0
-     - Command accepted, queue head started, status TESTING.
+     - Command accepted, batch started, status TESTING.
    * - 1
-     - ``slot.start`` high. The next queue entry starts if a slot is free.
+     - ``slot.start`` high on every batch slot. The next queue entry starts
+       if a slot is free and its weight fits.
 
 A retest round loads the pick stage with the memories to retest in the cycle
 ``load.done`` is seen, and its first ``slot.start`` follows 6 cycles later.
