@@ -156,8 +156,8 @@ While the scheduler is idle after the power-on sequence, the pick, check and
 read stages run on the ENABLE mask as if a run had started, except that no
 memory is skipped and none is started. The ready queue therefore holds the
 first enabled memories with their spare counts when the command arrives.
-ENABLE, BUDGET and the RRF
-change only while idle. The preparation starts over from the current ENABLE
+ENABLE, BUDGET and the RRF change only while idle. The preparation starts
+over from the current ENABLE
 mask when it is entered, in the first cycle in which BUDGET differs from its
 value one cycle earlier, in every cycle of ``run.rrf_access``, and in the
 cycle after ENABLE first differs from the mask it was loaded with. The ENABLE
