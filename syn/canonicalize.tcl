@@ -9,9 +9,10 @@ hmb_drop_undriven_markers $::env(OBJECTS_DIR)/hmb_markers.il
 # -----------------------------------------------------------------------------
 # Collars
 # -----------------------------------------------------------------------------
-# read_slang makes one module per instance. Collars with equal parameters
-# elaborate to equal bodies once their private names are numbered per module,
-# so each group is merged into one module and mapped once.
+# read_slang makes one module per instance. The collar takes its geometry as
+# its only parameter and its ID on a port, so collars of one geometry
+# elaborate to equal bodies once their private names are numbered per module.
+# Each group is merged into one module and mapped once.
 proc hmb_merge_collars { scratch } {
   set collars [split [string trim [tee -q -s result.string select -list-mod hmb_collar\$*]] "\n"]
   set index 0

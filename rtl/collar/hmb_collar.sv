@@ -6,11 +6,13 @@ module hmb_collar
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-    parameter int unsigned ID   = 0,
-    parameter desc_t       DESC = desc_of(COLLAR_W'(ID))
+    parameter geom_t GEOM = '{width: 8'd1, read_lat: 2'd1, default: '0}
 ) (
     input logic clk,
     input logic rst_n,
+
+    // collar ID, tied at the instance
+    input logic [COLLAR_W-1:0] collar_id,
 
     // test hop, chain segment and release
     hmb_collar_if.collar bus,
@@ -46,14 +48,14 @@ module hmb_collar
     return mask;
   endfunction
 
-  localparam int unsigned WIDTH = int'(DESC.width);
-  localparam int unsigned MUX_LOG2 = int'(DESC.mux_log2);
-  localparam int unsigned READ_LAT = int'(DESC.read_lat);
-  localparam int unsigned NUM_ROW_SPARES = int'(DESC.spare_rows);
-  localparam int unsigned NUM_COL_SPARES = int'(DESC.spare_cols);
-  localparam int unsigned ROW_BITS = int'(DESC.row_bits);
-  localparam int unsigned IO_BITS = int'(DESC.io_bits);
-  localparam int unsigned IMG_LEN = int'(DESC.img_len);
+  localparam int unsigned WIDTH = int'(GEOM.width);
+  localparam int unsigned MUX_LOG2 = int'(GEOM.mux_log2);
+  localparam int unsigned READ_LAT = int'(GEOM.read_lat);
+  localparam int unsigned NUM_ROW_SPARES = int'(GEOM.spare_rows);
+  localparam int unsigned NUM_COL_SPARES = int'(GEOM.spare_cols);
+  localparam int unsigned ROW_BITS = int'(GEOM.row_bits);
+  localparam int unsigned IO_BITS = int'(GEOM.io_bits);
+  localparam int unsigned IMG_LEN = int'(GEOM.img_len);
   localparam int unsigned ROW_FIELD_W = 1 + ROW_BITS;
   localparam int unsigned COL_FIELD_W = 1 + IO_BITS;
   localparam int unsigned COL_BASE = NUM_ROW_SPARES * ROW_FIELD_W;
@@ -234,7 +236,7 @@ module hmb_collar
   logic      check_last;
 
   assign cmd_in     = bus.cmd;
-  assign select_hit = cmd_in.kind == CMD_SELECT && cmd_in.addr[COLLAR_W-1:0] == COLLAR_W'(ID);
+  assign select_hit = cmd_in.kind == CMD_SELECT && cmd_in.addr[COLLAR_W-1:0] == collar_id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -372,18 +374,18 @@ module hmb_collar
   always_comb begin
     fail_d = '0;
     if (check.last) begin
-      fail_d.last   = 1'b1;
-      fail_d.collar = COLLAR_W'(ID);
-      fail_d.tag    = check.tag;
+      fail_d.last = 1'b1;
+      fail_d.tag  = check.tag;
     end else if (check.read && |miscompare) begin
-      fail_d.valid  = 1'b1;
-      fail_d.collar = COLLAR_W'(ID);
-      fail_d.tag    = check.tag;
-      fail_d.bits   = DATA_W'(miscompare);
+      fail_d.valid = 1'b1;
+      fail_d.tag   = check.tag;
+      fail_d.bits  = DATA_W'(miscompare);
     end
   end
 
-  // fail word register, valid and last reset only
+  // Fail word register, valid and last reset only. The collar ID is a
+  // constant, so it is gated onto the word after the register instead of
+  // being stored with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       fail_valid_q <= 1'b0;
@@ -399,9 +401,10 @@ module hmb_collar
   end
 
   always_comb begin
-    fail_q       = fail_data_q;
-    fail_q.valid = fail_valid_q;
-    fail_q.last  = fail_last_q;
+    fail_q        = fail_data_q;
+    fail_q.valid  = fail_valid_q;
+    fail_q.last   = fail_last_q;
+    fail_q.collar = (fail_valid_q || fail_last_q) ? collar_id : '0;
   end
 
   assign bus.fail = fail_q;

@@ -6,7 +6,6 @@ module hmb_collar_sva
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-    parameter int unsigned ID       = 0,
     parameter int unsigned READ_LAT = 1
 ) (
     input logic                    clk,
@@ -46,8 +45,19 @@ module hmb_collar_sva
   a_fail_selected :
   assert property (fail_q.valid || fail_q.last |-> $past(selected_q));
 
+  // ID of the SELECT that took the collar
+  logic [COLLAR_W-1:0] select_id_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      select_id_q <= '0;
+    end else if (select_hit) begin
+      select_id_q <= cmd_addr[COLLAR_W-1:0];
+    end
+  end
+
   a_fail_id :
-  assert property (fail_q.valid || fail_q.last |-> fail_q.collar == COLLAR_W'(ID));
+  assert property (fail_q.valid || fail_q.last |-> fail_q.collar == select_id_q);
 
   a_end_word :
   assert property (fail_q.last |-> !fail_q.valid && fail_q.bits == '0);
@@ -107,7 +117,6 @@ module hmb_collar_sva
 endmodule
 
 bind hmb_collar hmb_collar_sva #(
-    .ID      (ID),
     .READ_LAT(READ_LAT)
 ) u_collar_sva (
     .clk        (clk),

@@ -163,6 +163,35 @@ package hmb_pkg;
     logic [6:0]             img_len;
   } desc_t;
 
+  // Descriptor fields that shape a collar. Collars with equal values share
+  // one module, so no field that differs per collar belongs here.
+  typedef struct packed {
+    logic [MUX_LOG_W-1:0]   mux_log2;
+    logic [WIDTH_W-1:0]     width;
+    logic [1:0]             read_lat;
+    logic [SPARE_CNT_W-1:0] spare_rows;
+    logic [SPARE_CNT_W-1:0] spare_cols;
+    logic [3:0]             row_bits;
+    logic [3:0]             io_bits;
+    logic [6:0]             img_len;
+  } geom_t;
+
+  // The other descriptor fields are left behind on purpose.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic geom_t geom_of(input desc_t desc);
+    geom_t geom;
+    geom.mux_log2   = desc.mux_log2;
+    geom.width      = desc.width;
+    geom.read_lat   = desc.read_lat;
+    geom.spare_rows = desc.spare_rows;
+    geom.spare_cols = desc.spare_cols;
+    geom.row_bits   = desc.row_bits;
+    geom.io_bits    = desc.io_bits;
+    geom.img_len    = desc.img_len;
+    return geom;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // ===========================================================================
   // Repair register file word
   // ===========================================================================

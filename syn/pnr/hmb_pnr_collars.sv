@@ -64,11 +64,11 @@ module hmb_pnr_collars
     end
 
     hmb_collar #(
-        .ID  (c),
-        .DESC(DESC)
+        .GEOM(geom_of(DESC))
     ) u_collar (
         .clk             (clk),
         .rst_n           (rst_n),
+        .collar_id       (COLLAR_W'(c)),
         .bus             (cbus.collar),
         .func_req        (func_req[c]),
         .func_we         (func_we[c]),

@@ -48,11 +48,11 @@ module hmb_collar_bus_tb
     assign cbus.repair_done = 1'b1;
 
     hmb_collar #(
-        .ID  (c),
-        .DESC(desc_of(COLLAR_W'(c)))
+        .GEOM(geom_of(desc_of(COLLAR_W'(c))))
     ) u_collar (
         .clk             (clk),
         .rst_n           (rst_n),
+        .collar_id       (COLLAR_W'(c)),
         .bus             (cbus.collar),
         .func_req        (1'b0),
         .func_we         (1'b0),

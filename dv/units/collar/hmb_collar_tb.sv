@@ -135,11 +135,11 @@ module hmb_collar_tb
     assign chain_so         = cbus.chain_so;
 
     hmb_collar #(
-        .ID  (UNIT_ID[u]),
-        .DESC(UNIT_DESC[u])
+        .GEOM(geom_of(UNIT_DESC[u]))
     ) u_collar (
         .clk             (clk),
         .rst_n           (rst_n),
+        .collar_id       (COLLAR_W'(UNIT_ID[u])),
         .bus             (cbus.collar),
         .func_req        (func_req),
         .func_we         (func_we),
