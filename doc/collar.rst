@@ -22,8 +22,16 @@ are in the collar and ``1 + d`` in the test bus.
 2.1 Ports
 ---------
 
-The collar is instantiated once per SRAM with the parameters ``ID`` and
-``DESC``. Its ports are listed below.
+The collar is instantiated once per SRAM with one parameter, ``GEOM``, of type
+``geom_t``. It holds the descriptor fields that shape the collar hardware
+(``mux_log2``, ``width``, ``read_lat``, ``spare_rows``, ``spare_cols``,
+``row_bits``, ``io_bits`` and ``img_len``), and ``hmb_top`` fills it with
+``geom_of`` from the collar's descriptor. The collar ID enters on the
+``collar_id`` input, which is tied to the constant ``c`` at the instance. The
+row count, distance, scrambling, power weight and chain are used by other
+units and are not passed to the collar. Collars of equal geometry are
+therefore one module whatever their ID, and synthesis maps each geometry once.
+Its ports are listed below.
 
 .. list-table:: Collar ports
    :header-rows: 1
@@ -32,6 +40,10 @@ The collar is instantiated once per SRAM with the parameters ``ID`` and
      - Dir
      - Width
      - Description
+   * - ``collar_id``
+     - in
+     - 8
+     - Collar ID, a constant tie. Compared with SELECT and placed in the fail word.
    * - ``bus.cmd``
      - in
      - 28
@@ -137,7 +149,9 @@ The collar state is listed below. Only the control bits are cleared by
 their control bits are set, so a collar carries no reset on its data flops.
 The SRAM port register and the fail word are all zero from the second clock
 edge of a reset on, because the stages before them drive zeros without an OP
-or a fail.
+or a fail. The collar field of the fail word is not stored. It is
+``collar_id`` while the registered valid or last bit is set and zero
+otherwise.
 
 .. list-table:: Collar registers
    :header-rows: 1
@@ -179,13 +193,42 @@ or a fail.
      - 0
      - Valid and last bits of the fail word.
    * - ``fail_data_q``
-     - 158
+     - 150
      - none
-     - Collar ID, tag and fail bits, zero without valid or last.
+     - Tag and fail bits, zero without valid or last.
    * - ``image_q``
      - ``img_len``
      - 0
      - Repair register.
+
+2.7 Module Sharing
+------------------
+
+The Yosys reader elaborates one module per collar instance. The synthesis
+canonicalize step (``syn/canonicalize.tcl``) merges collar modules with equal
+bodies, so each geometry becomes one module (``hmb_unit_collar_<n>``) that is
+mapped once, and the synthesis summary reports the collar count and the number
+of variants. The geometries in each build's descriptor table are counted
+below.
+
+.. list-table:: Collars and geometries per build
+   :header-rows: 1
+
+   * - Build
+     - Collars
+     - Geometries
+   * - test
+     - 16
+     - 16
+   * - pnr
+     - 16
+     - 15
+   * - load
+     - 256
+     - 3
+   * - full
+     - 256
+     - 22
 
 3. Test Bus
 ===========
@@ -299,7 +342,7 @@ below.
    * - ``hmb_collar_sva``
      - No SELECT reaches a collar that is already selected, and no OP reaches one that is not.
    * - ``hmb_collar_sva``
-     - A fail or END word leaves only a selected collar and carries its ID. END has zero bits.
+     - A fail or END word leaves only a selected collar and carries the ID of the SELECT that took it. END has zero bits.
    * - ``hmb_collar_sva``
      - An OP reaches the SRAM port two cycles after the collar input with its address and write flag, and no test request appears otherwise.
    * - ``hmb_collar_sva``
@@ -318,10 +361,10 @@ below.
 6. Verification
 ===============
 
-The collar testbench (``dv/units/collar``) instantiates six collars with
-different geometries, read latencies 1 to 3 and 0 to 4 spares of each kind,
-each with a behavioural SRAM that has spare rows, spare IOs and stuck-at
-faults. A cycle model written from the interface specification predicts the
+The collar testbench (``dv/units/collar``) instantiates seven collars with
+six geometries, read latencies 1 to 3 and 0 to 4 spares of each kind, each
+with its own ID and a behavioural SRAM that has spare rows, spare IOs and
+stuck-at faults. A cycle model written from the interface specification predicts the
 SRAM port, the fail words, ``func_busy``, ``func_rdata`` and ``chain_so`` in
 every cycle. The fail word is compared whole, zero included, except in the
 cycle after the first edge of a reset, where only its valid and last bits are
@@ -353,6 +396,8 @@ listed below.
      - Shift order, hold, previous content on ``chain_so`` and the wire segment.
    * - ``test_end_after_fail``
      - END word on the cycle after the last read's fail word.
+   * - ``test_shared_geometry``
+     - Two collars of one geometry with different IDs and row counts. Each ignores a SELECT for the other and returns its own ID.
    * - ``test_random_traffic``
      - Random repairs, faults, sessions and functional traffic against the model.
    * - ``test_latency_per_distance``, ``test_leaf_sharing``

@@ -110,3 +110,8 @@ The findings and their status are listed in the table below.
      - Medium
      - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
      - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
+   * - R-18
+     - The collar took its ID and its whole descriptor as parameters, so no two collars elaborated alike. The pnr build synthesized 16 collar modules for 15 geometries and the full build 256 for 22, each mapped on its own.
+     - Medium
+     - The collar takes only its geometry (``geom_t``) as a parameter and its ID on the ``collar_id`` input, tied at the instance. The fail word's collar field is gated from that input after the fail register. Collars of one geometry now merge into one module at the synthesis canonicalize step.
+     - ``test_collar_unit`` (fail words compared whole, ID included, on six collars), ``test_round_trip``, ``test_top[march_c_every_collar]``, ``test_top[fail_attribution]`` and the collar merge line of the ``make synth`` summary.

@@ -848,6 +848,17 @@ reaching it until END has left it) and whenever ``repair_done`` is low. While
 drives the SRAM port in the same cycle, with repair applied, and
 ``func_rdata`` follows ``mem_rdata`` with the column repair applied.
 
+9.5 Collar ID and geometry
+--------------------------
+
+The collar ID that SELECT names and that the fail word carries is the collar's
+index in ``hmb_top``. It reaches the collar as an input tied to a constant.
+The collar hardware depends only on the descriptor fields ``mux_log2``,
+``width``, ``read_lat``, ``spare_rows``, ``spare_cols``, ``row_bits``,
+``io_bits`` and ``img_len`` (its geometry), so collars of equal geometry are
+one module. The fail word's collar field is zero while ``valid`` and ``last``
+are both low.
+
 10. Redundancy Analysis
 =======================
 

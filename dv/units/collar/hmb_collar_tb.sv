@@ -13,12 +13,13 @@ module hmb_collar_tb
   // ===========================================================================
   // Units under test
   // ===========================================================================
-  localparam int unsigned UNITS = 6;
+  localparam int unsigned UNITS = 7;
   localparam int unsigned NUM_FAULTS = 4;
 
-  localparam int unsigned UNIT_ID[UNITS] = '{3, 77, 250, 0, 129, 14};
+  localparam int unsigned UNIT_ID[UNITS] = '{3, 77, 250, 0, 129, 14, 201};
 
   // rows, mux_log2, width, read_lat, spare_rows, spare_cols, row_bits, io_bits, img_len
+  // Units 0 and 6 differ only in rows and ID, so they share one collar module.
   localparam desc_t UNIT_DESC[UNITS] = '{
       '{
           rows: 15'd16,
@@ -90,6 +91,18 @@ module hmb_collar_tb
           row_bits: 4'd2,
           io_bits: 4'd5,
           img_len: 7'd21,
+          default: '0
+      },
+      '{
+          rows: 15'd12,
+          mux_log2: 3'd0,
+          width: 8'd8,
+          read_lat: 2'd1,
+          spare_rows: 3'd4,
+          spare_cols: 3'd4,
+          row_bits: 4'd4,
+          io_bits: 4'd3,
+          img_len: 7'd36,
           default: '0
       }
   };

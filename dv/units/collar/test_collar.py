@@ -40,7 +40,10 @@ UNITS = [
     Desc(ident=0, rows=8, mux=0, width=12, lat=2, spare_rows=0, spare_cols=0),
     Desc(ident=129, rows=5, mux=3, width=33, lat=1, spare_rows=1, spare_cols=1),
     Desc(ident=14, rows=4, mux=4, width=20, lat=3, spare_rows=3, spare_cols=2),
+    # the geometry of unit 0 under another ID and row count
+    Desc(ident=201, rows=12, mux=0, width=8, lat=1, spare_rows=4, spare_cols=4),
 ]
+SHARED = (0, 6)
 
 NUM_FAULTS = 4
 ALL_BGS = (BG_SOLID, BG_CHECKER, BG_ROW_STRIPE, BG_COL_STRIPE)
@@ -755,6 +758,36 @@ async def test_random_traffic(dut):
         bench.set_faults(unit, [])
     total = sum(len(fails_of(trace)) for trace in bench.trace)
     assert total > 0
+    bench.finish()
+
+
+@cocotb.test()
+async def test_shared_geometry(dut):
+    """Two collars of one geometry answer only their own ID and return it."""
+    bench = await make_bench(dut)
+    stims = [None] * len(UNITS)
+    for unit, other in (SHARED, SHARED[::-1]):
+        desc = UNITS[unit]
+        stim = Stim(desc)
+        stim.idle(2)
+        stim.mark("foreign")
+        stim.select(UNITS[other].ident)
+        stim.idle(4)
+        stim.select()
+        stim.op(5, 1, 0, BG_SOLID)
+        stim.op(5, 0, 1, BG_SOLID)
+        stim.end()
+        stims[unit] = stim
+    await bench.run(stims)
+    for unit, other in (SHARED, SHARED[::-1]):
+        trace = bench.trace[unit]
+        foreign = stims[unit].marks["foreign"]
+        assert all(got["busy"] == 0 and got["req"] == 0
+                   for got in trace[foreign:foreign + 5]), f"unit {unit} took a foreign SELECT"
+        words = fails_of(trace)
+        assert len(words) == 2, f"unit {unit}: {len(words)} fail words"
+        for _, word in words:
+            assert word["collar"] == UNITS[unit].ident != UNITS[other].ident
     bench.finish()
 
 
