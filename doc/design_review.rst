@@ -115,3 +115,8 @@ The findings and their status are listed in the table below.
      - Medium
      - While idle, the queue entries that fit one slot each within BUDGET, in collar-ID order, form the first batch with their weight sum. TEST and REPAIR start every batch memory in the acceptance cycle, entry k on slot k. Later memories start one per cycle from the queue head when a slot frees, so the strict order, the budget and the lowest free slot are unchanged. The scheduler checker covers the batch (``a_batch_all_free``, ``a_batch_ascending``, ``a_start_ascending``).
      - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. The batch of n memories needs the CMD write n + 6 cycles after the last ENABLE change (interface specification, section 6.5), because its memories are prepared one per cycle.
+   * - R-19
+     - The collar took its ID and its whole descriptor as parameters, so no two collars elaborated alike. The pnr build synthesized 16 collar modules for 15 geometries and the full build 256 for 22, each mapped on its own.
+     - Medium
+     - The collar takes only its geometry (``geom_t``) as a parameter and its ID on the ``collar_id`` input, tied at the instance. The fail word's collar field is gated from that input after the fail register. Collars of one geometry now merge into one module at the synthesis canonicalize step.
+     - ``test_collar_unit`` (fail words compared whole, ID included, on six collars), ``test_round_trip``, ``test_top[march_c_every_collar]``, ``test_top[fail_attribution]`` and the collar merge line of the ``make synth`` summary.
