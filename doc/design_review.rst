@@ -114,7 +114,7 @@ The findings and their status are listed in the table below.
      - Eight memories started by one REPAIR started one cycle apart in collar order, so the seventh (collar 6, distance 6) issued its last March C operation 18 cycles after 11N from the CMD write, over the 16 cycles of the specification. The other seven took 6 to 16 cycles.
      - Medium
      - While idle, the queue entries that fit one slot each within BUDGET, in collar-ID order, form the first batch with their weight sum. TEST and REPAIR start every batch memory in the acceptance cycle, entry k on slot k. Later memories start one per cycle from the queue head when a slot frees, so the strict order, the budget and the lowest free slot are unchanged. The scheduler checker covers the batch (``a_batch_all_free``, ``a_batch_ascending``, ``a_start_ascending``).
-     - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. The batch of n memories needs the CMD write n + 6 cycles after the last ENABLE change (interface specification, section 6.5), because its memories are prepared one per cycle.
+     - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. Open: a batch of n memories is prepared one per cycle, so a CMD write less than n + 6 cycles after the last ENABLE change still starts the later batch memories late (21 cycles for the seventh memory at distance 6 with CMD right after ENABLE).
    * - R-19
      - The collar took its ID and its whole descriptor as parameters, so no two collars elaborated alike. The pnr build synthesized 16 collar modules for 15 geometries and the full build 256 for 22, each mapped on its own.
      - Medium

@@ -685,10 +685,10 @@ after a BUDGET write. When the CMD write completes at least ``n + 6`` cycles
 after that write, for a batch of ``n`` memories, and the command is not held
 for a microcode write (5.1), every memory of the batch sends SELECT on its
 lane in the same cycle and its overhead is ``6 + d``, at most 12. A CMD write
-that completes
-earlier starts the memories already prepared together and each of the others
-at most one cycle after it is prepared, so software must leave those
-``n + 6`` cycles to meet the limit with a full batch. A single memory with
+that completes earlier starts the memories already prepared together and each
+of the others at most one cycle after it is prepared. Such a memory can exceed
+the limit of 16 cycles, for example the seventh memory at distance 6 when CMD
+follows the ENABLE write at once. A single memory with
 ENABLE or BUDGET written over APB right before CMD has an overhead of at most
 ``d + 9``, because an APB transfer takes at least three cycles. A memory that
 waits for a free slot or for BUDGET starts when a slot frees, and the limit
