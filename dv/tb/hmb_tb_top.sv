@@ -212,6 +212,25 @@ module hmb_tb_top
   end
 
   // ===========================================================================
+  // Collar repair registers, observed
+  // ===========================================================================
+  // Each collar's loaded chain image, zero-extended, bit 0 first out of the
+  // chain. A collar without spares holds no image and reads zero.
+  localparam int unsigned IMAGE_W = 80;
+
+  logic [NUM_COLLARS-1:0][IMAGE_W-1:0] collar_image;
+
+  for (genvar c = 0; c < NUM_COLLARS; c++) begin : g_image_probe
+    localparam desc_t DESC = desc_of(COLLAR_W'(c));
+
+    if (DESC.img_len != 0) begin : g_held
+      assign collar_image[c] = IMAGE_W'(u_top.g_collar[c].u_collar.g_image.image_q);
+    end else begin : g_none
+      assign collar_image[c] = '0;
+    end
+  end
+
+  // ===========================================================================
   // Model error total
   // ===========================================================================
   always_comb begin

@@ -24,6 +24,7 @@ from hmb_model import (ALGORITHMS, BUILDS, build_descriptors,  # noqa: E402
                        encode_program, expand, load_program, parse)
 from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells  # noqa: E402
 from hmb_model.diag import LANE_TO_PORT  # noqa: E402
+from hmb_model.fuse import RepairWord, chain_image, image_repair  # noqa: E402
 from hmb_model.ra import check_cover, solve  # noqa: E402
 from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds  # noqa: E402
 
@@ -32,6 +33,7 @@ from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds  # noqa: E402
 # =============================================================================
 CLK_NS = 2
 PORT_DW_SPARE = 4
+IMAGE_W = 80
 HEADER = 0x484D4200
 ID_VALUE = 0x484D4201
 
@@ -201,6 +203,8 @@ class Env:
         self.cycle = 0
         self.ops = [[] for _ in range(self.nc)]
         self.cmd_writes = []
+        self.loads = []
+        self.done = 0
         self.monitor_on = False
         self.func = dict(req=0, we=0, addr=0, wdata=0, wmask=0)
         self.log = dut._log
@@ -271,6 +275,10 @@ class Env:
                     int(dut.pready.value) and int(dut.pwrite.value) and \
                     (int(dut.paddr.value) & ~3) == REG["CMD"]:
                 self.cmd_writes.append((self.cycle, int(dut.pwdata.value) & 0xF))
+            done = int(dut.repair_done.value)
+            if done and not self.done:
+                self.loads.append((self.cycle, self.collar_images()))
+            self.done = done
             if not self.monitor_on:
                 continue
             req = int(dut.mem_req.value)
@@ -295,6 +303,17 @@ class Env:
 
     def clear_ops(self):
         self.ops = [[] for _ in range(self.nc)]
+
+    def collar_images(self):
+        """Chain image held in every collar's repair registers."""
+        value = int(self.dut.collar_image.value)
+        mask = (1 << IMAGE_W) - 1
+        return [(value >> (cid * IMAGE_W)) & mask for cid in range(self.nc)]
+
+    def loads_since(self, mark):
+        """Collar images sampled at each rise of repair_done after mark, a
+        length of loads."""
+        return [images for _, images in self.loads[mark:]]
 
     # -------------------------------------------------------------------------
     # Registers
@@ -459,6 +478,46 @@ class Env:
 # =============================================================================
 # Checks
 # =============================================================================
+def image_text(desc, image):
+    """Spares of a chain image: r<index>=<row>, c<index>=<IO>."""
+    repair = image_repair(desc, image)
+    parts = ["r%d=%d" % item for item in sorted(repair.rows.items())]
+    parts += ["c%d=%d" % item for item in sorted(repair.cols.items())]
+    return "%#x [%s]" % (image, " ".join(parts))
+
+
+async def image_errors(env, expected=None, label="", words=None):
+    """Every collar's repair registers against the chain image of its repair
+    register file word, read over the RRF registers, and against the image
+    of its model word when expected (collar -> RepairWord) is given. words
+    holds file words already read. Returns error lines."""
+    images = env.collar_images()
+    errors = []
+    for cid, desc in enumerate(env.descs):
+        if words is not None and cid in words:
+            word = words[cid]
+        else:
+            _, fields, flags = await env.rrf_read(cid)
+            word = RepairWord.from_registers(fields, flags)
+        held = images[cid]
+        image = chain_image(desc, word)
+        if held != image:
+            errors.append("%scollar %d holds %s, file word gives %s" % (
+                label, cid, image_text(desc, held), image_text(desc, image)))
+        if expected is not None:
+            image = chain_image(desc, expected[cid])
+            if held != image:
+                errors.append("%scollar %d holds %s, model gives %s" % (
+                    label, cid, image_text(desc, held), image_text(desc, image)))
+    return errors
+
+
+async def check_images(env, expected=None, label=""):
+    """image_errors as an assertion."""
+    errors = await image_errors(env, expected, label)
+    assert not errors, "\n".join(errors[:16])
+
+
 def row_spare(repair, row):
     """Spare row serving a logical row; the highest matching index wins."""
     hits = [index for index, addr in (repair.rows.items() if repair else ())

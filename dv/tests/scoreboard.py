@@ -8,7 +8,7 @@ import random
 import hmb_env
 
 from hmb_model import expand, op_count
-from hmb_model.fuse import Spare
+from hmb_model.fuse import Spare, image_repair
 from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells
 from hmb_model.microcode import (ALGORITHMS, BG_CHECKER, BG_COL_STRIPE,
                                  BG_ROW_STRIPE, BG_SOLID, Element, load_program)
@@ -436,3 +436,35 @@ def order_errors(descs, firsts):
 def fails_text(fails, limit=3):
     return ", ".join("OP%d r%d m%d bits=%x" % (fail.cycle, fail.row, fail.col, fail.bits)
                      for fail in fails[:limit])
+
+
+# =============================================================================
+# Chain loads
+# =============================================================================
+def repair_text(repair):
+    parts = ["r%d=%d" % item for item in sorted(repair.rows.items())]
+    parts += ["c%d=%d" % item for item in sorted(repair.cols.items())]
+    return "[" + " ".join(parts) + "]"
+
+
+def reload_errors(descs, loads, rounds, untouched, label):
+    """Collar images at each chain load of a REPAIR command. rounds maps each
+    memory run to the repair of each of its marches, untouched maps every
+    other collar to its repair. After reload r a memory holds the repair of
+    its march r, or of its last march when it ran fewer."""
+    errors = []
+    want = max((len(repairs) - 1 for repairs in rounds.values()), default=0)
+    if len(loads) != want:
+        errors.append("%s: %d chain loads in the command, model rounds need %d" % (
+            label, len(loads), want))
+    for number, images in enumerate(loads[:want], 1):
+        for cid, desc in enumerate(descs):
+            if cid in rounds:
+                repair = rounds[cid][min(number, len(rounds[cid]) - 1)]
+            else:
+                repair = untouched[cid]
+            held = image_repair(desc, images[cid])
+            if held != repair:
+                errors.append("%s: after reload %d collar %d holds %s, model %s" % (
+                    label, number, cid, repair_text(held), repair_text(repair)))
+    return errors[:8]

@@ -33,6 +33,7 @@ async def fuse_powered(dut, array=None, stuck=None, build="test", seed=1):
     fuse = FuseEnv(env)
     await env.start(seed=seed)
     await env.power_on(limit=60000)
+    await hmb_env.check_images(env, fuse_model.empty_file(env.descs), "blank power-on: ")
     if array or stuck:
         await fuse.reset_with(array, stuck)
         await env.power_on(limit=60000)
@@ -174,6 +175,9 @@ async def field_repair(dut, on_fused_row):
         failures.append("REPAIR: %s, model %s" % (STATUS_NAME[got], STATUS_NAME[want]))
     after = (await fuse.file([cid]))[cid]
     failures += new_spare_errors(desc, before, after, cells, solution, cid)
+    expected = dict(model.words)
+    expected[cid] = after
+    failures += await hmb_env.image_errors(env, expected, "REPAIR: ")
 
     # append only the new spare
     result, errors = await program_and_check(env, fuse, array)
@@ -253,6 +257,7 @@ async def fuse_three_rounds(dut):
         await clear_errors(env)
         got = await run_status(env, "REPAIR", collars, program)
         after = await fuse.file()
+        images = dict(loaded)
         for cid in collars:
             want, cells, solution = expected[cid]
             if got[cid] != want:
@@ -261,6 +266,8 @@ async def fuse_three_rounds(dut):
             elif want == REPAIRED:
                 failures += ["%s: %s" % (name, e) for e in new_spare_errors(
                     env.descs[cid], loaded[cid], after[cid], cells, solution, cid)]
+                images[cid] = after[cid]
+        failures += await hmb_env.image_errors(env, images, "%s REPAIR: " % name, words=after)
         start, _ = await fuse.status()
         result, errors = await program_and_check(env, fuse, array, label=name + ": ")
         failures += errors
@@ -393,6 +400,9 @@ async def fuse_reset_prog(dut):
     got = (await run_status(env, "REPAIR", [cid], program))[cid]
     assert got == REPAIRED, "REPAIR gave %s" % STATUS_NAME[got]
     word = (await fuse.file([cid]))[cid]
+    expected = fuse_model.empty_file(env.descs)
+    expected[cid] = word
+    failures += await hmb_env.image_errors(env, expected, "REPAIR: ")
 
     # reset once the third pulse of the record has ended
     mark = fuse.mark()
@@ -424,6 +434,9 @@ async def fuse_reset_prog(dut):
     got = (await run_status(env, "REPAIR", [cid], program))[cid]
     if got != REPAIRED:
         failures.append("second REPAIR gave %s" % STATUS_NAME[got])
+    expected = dict(model.words)
+    expected[cid] = (await fuse.file([cid]))[cid]
+    failures += await hmb_env.image_errors(env, expected, "second REPAIR: ")
     result, errors = await program_and_check(env, fuse, array, label="second FUSE_PROG: ")
     failures += errors
     if [index for index, _ in result.written] != [1]:
@@ -726,7 +739,7 @@ async def fuse_abort(dut):
     array = fuse_env.random_records(env.descs, 60, rng)
     await fuse.reset_with(array)
     await env.power_on()
-    failures = []
+    _, failures = await check_loaded(env, fuse, array, collars=[], label="power-on: ")
     nxt, _ = await fuse.status()
 
     await fuse.write_word(6, fresh_word(rows=[(0, 40), (1, 41)], cols=[(0, 5)]))
@@ -821,6 +834,7 @@ async def fuse_power_on_load(dut):
     if (nxt, bad) != (model.next, model.bad):
         failures.append("FUSE_STATUS NEXT %d BAD %d, model %d %d" % (
             nxt, bad, model.next, model.bad))
+    failures += await hmb_env.image_errors(env, model.words)
     for cid in probe:
         repair = expected_repair(env.descs[cid], model.words[cid])
         failures += await fuse_env.check_port_remap(env, cid, repair, writes=2)
@@ -851,6 +865,7 @@ async def fuse_absent(dut):
         if any(word.fields) or word.flags:
             failures.append("collar %d word %r loaded without a fuse controller" % (
                 cid, word.fields))
+    failures += await hmb_env.image_errors(env, fuse_model.empty_file(env.descs), words=got)
     await fuse.write_word(6, fresh_word(rows=[(0, 40)]))
     for opcode in ("FUSE_SENSE", "FUSE_PROG"):
         await clear_errors(env)

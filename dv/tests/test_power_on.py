@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge
 
 import hmb_env
 from hmb_env import REG, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE, ST_RRF_READY, Env
+from hmb_model.fuse import RepairWord, empty_file
 
 LOAD_BUDGET = 5000
 
@@ -56,10 +57,12 @@ async def power_on_load_time(dut):
     status = await env.status()
     assert status == ST_REPAIR_DONE | ST_RRF_READY, "STATUS %#x after power-on" % status
     assert load <= LOAD_BUDGET, "load took %d cycles, budget %d" % (load, LOAD_BUDGET)
+    await hmb_env.check_images(env, empty_file(env.descs), "power-on: ")
 
     # a full image through LOAD, checked at the SRAM ports
     rng = random.Random(3)
     image = {}
+    words = {}
     for cid in range(env.nc):
         rows = env.descs[cid].rows
         spare = rng.randrange(4)
@@ -68,6 +71,7 @@ async def power_on_load_time(dut):
         fields[spare] = 0x8000 | row
         fields[4 + rng.randrange(4)] = 0x8000 | rng.randrange(env.descs[cid].width)
         image[cid] = (row, spare)
+        words[cid] = RepairWord.from_registers(fields)
         await env.rrf_write(cid, fields)
     await env.enable([])
     t0 = await env.command("LOAD")
@@ -76,6 +80,7 @@ async def power_on_load_time(dut):
     print("LOAD_COMMAND cycles=%d" % (env.cycle - t0))
     assert status & ST_REPAIR_DONE and not status & ST_LOAD_ERROR, "STATUS %#x after LOAD" % status
     assert not status & ST_BUSY
+    await hmb_env.check_images(env, words, "LOAD: ")
     for cid in (0, 1, 2, 3, 100, 254, 255):
         row, spare = image[cid]
         await row_remap_seen(env, cid, row, spare)

@@ -141,6 +141,7 @@ class Bench:
             errors.append("%s: STATUS %#x at the end" % (label, status))
         if expect_done and not (await env.read(REG["IRQ"])) & IRQ_DONE:
             errors.append("%s: IRQ.DONE not set" % label)
+        errors += await hmb_env.image_errors(env, self.rrf, "%s: " % label)
         self.fail(errors)
         await env.write(REG["ERROR"], 0x1F)
         await env.write(REG["IRQ"], IRQ_DONE)
@@ -343,6 +344,7 @@ async def march_step(bench, opcode):
     env.clear_ops()
     env.monitor_on = True
     fuse_mark = bench.fuse.mark()
+    load_mark = len(env.loads)
     await bench.command(opcode, tap=tap)
     waited = await bench.disturb(duration, allow_real=duration > 300)
     action = rng.choices(["none", "abort", "reset"], [7, 2, 1])[0]
@@ -384,7 +386,7 @@ async def march_step(bench, opcode):
     if len(run) < len(collars):
         bench.error_bits |= ERR_WEIGHT
 
-    firsts, marches = {}, []
+    firsts, marches, rounds = {}, [], {}
     for cid in collars:
         desc = env.descs[cid]
         got = states[cid]
@@ -473,6 +475,8 @@ async def march_step(bench, opcode):
         elif not aborted and not partial and len(chunks) != len(found.repairs):
             errors.append("%s: collar %d ran %d marches, model %d" % (
                 label, cid, len(chunks), len(found.repairs)))
+        if found is not None:
+            rounds[cid] = model.repairs_for(found, word)
         bench.rrf[cid] = word
 
     # counters, order and budget
@@ -493,7 +497,13 @@ async def march_step(bench, opcode):
                 errors.append("%s: TEST changed the file word of collar %d" % (label, cid))
     bench.fail(errors)
 
-    # reload after a repair round
+    # every reload of the rounds, then the reload after a repair round
+    if name == "REPAIR" and not aborted and len(rounds) == len(run):
+        untouched = {cid: expected_repair(env.descs[cid], bench.rrf[cid])
+                     for cid in range(env.nc) if cid not in run}
+        errors += scoreboard.reload_errors(env.descs, env.loads_since(load_mark), rounds,
+                                           untouched, label)
+        bench.fail(errors)
     if bench.fuse.done_falls_since(fuse_mark):
         for cid in range(env.nc):
             bench.loaded[cid] = expected_repair(env.descs[cid], bench.rrf[cid])
@@ -744,19 +754,25 @@ async def reset_and_check(bench, label, cycles=None, intended=None):
     intended = intended or {}
     changed = [index for index in sorted(set(got_array) | set(bench.array))
                if got_array.get(index, 0) != bench.array.get(index, 0)]
+    fused = dict(bench.array)
     for number, index in enumerate(changed):
         old, new = bench.array.get(index, 0), got_array.get(index, 0)
         want = intended.get(index)
         if index < bench.next or want is None or old or new & ~want:
             errors.append("%s: fuse record %d changed from %08x to %08x" % (
                 label, index, old, new))
-        elif number < len(changed) - 1 and new != want:
+            continue
+        if number < len(changed) - 1 and new != want:
             errors.append("%s: fuse record %d is %08x, model %08x, before the cut one" % (
                 label, index, new, want))
-        elif new != want:
+            continue
+        if new != want:
             fuse_env.cover_event("reset_prog")
+        fused[index] = new
+    # The fused image comes from the model's records. A record that the reset
+    # cut is taken as read back, once the checks above have accepted it.
     bench.array = got_array
-    model = fuse_model.sense(bench.array, env.descs, records=fuse.records)
+    model = fuse_model.sense(fused, env.descs, records=fuse.records)
     bench.next = model.next
     bench.rrf = {cid: word.copy() for cid, word in model.words.items()}
     for cid in range(env.nc):
@@ -919,6 +935,7 @@ async def random_run(dut, seed, steps):
     bench = Bench(env, fuse, tap, seed)
     hmb_env.cover_event("reset_power_on")
     try:
+        bench.fail(await hmb_env.image_errors(env, bench.rrf, "power-on on blank fuses: "))
         items = start_array(bench.rng, env.descs, seed % 4)
         bench.note("power-on with fuse records %s" % {k: "%08x" % v for k, v in items.items()})
         await fuse.reset_with(items)

@@ -8,12 +8,14 @@ import pytest
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import hmb_env
+import scoreboard
 from hmb_env import (ERR_CMD, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL, ID_VALUE,
                      IRREPARABLE, NOT_TESTED, OPC, PASS, REG, REPAIRED,
                      SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
                      ST_RRF_READY, STATUS_NAME, TESTING, Env, Repair,
                      check_cover, compare_ops, expand, expected_result, fault,
                      program_of)
+from hmb_model.fuse import RepairWord, empty_file
 
 WATCHDOG_US = 2000
 FULL_DEPTH = 7
@@ -170,6 +172,7 @@ async def smoke(dut):
 async def end_to_end_repair(dut):
     """TEST then REPAIR of one memory with stuck-at faults, retest and remap."""
     env = await powered(dut)
+    await hmb_env.check_images(env, empty_file(env.descs), "power-on: ")
     cid = 0
     desc = env.descs[cid]
     program = program_of("march_c")
@@ -197,6 +200,7 @@ async def end_to_end_repair(dut):
     # repair
     env.clear_ops()
     env.monitor_on = True
+    load_mark = len(env.loads)
     await env.run("REPAIR", [cid])
     env.monitor_on = False
     await expect_status(env, cid, REPAIRED, "REPAIR")
@@ -209,6 +213,22 @@ async def end_to_end_repair(dut):
     assert len(repair.rows) + len(repair.cols) == solution.spares, "repair not minimal"
     assert flags == 0, "fresh flags left after a passing retest"
     hmb_env.cover_repair(len(repair.rows), len(repair.cols))
+
+    # the reload and every collar's repair registers against the model's end
+    word = RepairWord.from_registers(fields, flags)
+    outcomes = scoreboard.RepairOutcomes(desc, program, faults, RepairWord())
+    leaves = outcomes.matching("REPAIRED", word)
+    assert leaves, "file word %s is no end of the model's search" % scoreboard.word_text(word)
+    untouched = {other: Repair() for other in range(env.nc) if other != cid}
+    errors = scoreboard.reload_errors(env.descs, env.loads_since(load_mark),
+                                      {cid: outcomes.repairs_for(leaves[0], word)},
+                                      untouched, "REPAIR")
+    assert not errors, "\n".join(errors)
+    # The model allows several minimal repairs, so its image is the file
+    # word once that word has matched one of them.
+    expected = empty_file(env.descs)
+    expected[cid] = word
+    await hmb_env.check_images(env, expected, "after REPAIR: ")
 
     # first march without repair, then the retest with it
     plan = expand(program, desc)
