@@ -13,11 +13,12 @@ import hmb_env
 import known_issues
 import scoreboard
 from fuse_env import FuseEnv
-from hmb_env import (ERR_TAG, REG, ST_BUSY, STATUS_NAME, TESTING, Env, expand,
-                     program_of)
+from hmb_env import (ERR_TAG, PASS, REG, ST_BUSY, STATUS_NAME, TESTING, Env,
+                     expand, program_of)
 from hmb_model.diag import (MemoryRun, check_stops, compare_log, diag_memories,
                             predict_logs, reference_stops, stop_kind)
-from hmb_model.fuse import RepairWord
+from hmb_model.fuse import RepairWord, empty_file
+from hmb_model.memory import Repair
 from hmb_model.microcode import Element
 
 WATCHDOG_US = 8000
@@ -240,6 +241,125 @@ async def fail_log_full_rate(dut):
         errors += await accounted(env, "STOP_N %d" % stop_n)
     diag_env.cover_diag_event("log_overflow")
     diag_env.export_coverage("fail_log_full_rate")
+    assert not errors, "\n".join(errors[:30])
+
+
+# =============================================================================
+# Eight memories at the worst pairs
+# =============================================================================
+def worst_pairs(descs, count=8):
+    """The memories below full depth with the highest distance and read
+    latency, and of equal pairs the higher collar ID, which starts later."""
+    pool = [cid for cid in range(len(descs)) if cid != FULL_DEPTH]
+    ranked = sorted(pool, key=lambda cid: (descs[cid].distance, descs[cid].read_lat, cid),
+                    reverse=True)
+    return sorted(ranked[:count])
+
+
+def worst_pair_faults(desc):
+    """One stuck-at-1 cell and one stuck-at-0 cell on another row and IO."""
+    last = desc.rows - 1
+    return [hmb_env.fault("SA1", desc.address(1 % desc.rows, 0), 0),
+            hmb_env.fault("SA0", desc.address(last, desc.mux - 1), desc.width - 1)]
+
+
+async def worst_pairs_run(env, fuse, opcode):
+    """March C on the eight worst-pair memories started by one command. Every
+    OP of every march against the model, and the last OP of each first march
+    within 11N + 16 cycles of the CMD write."""
+    collars = worst_pairs(env.descs)
+    program = program_of("march_c")
+    plans = {cid: expand(program, env.descs[cid]) for cid in collars}
+    faults = {cid: worst_pair_faults(env.descs[cid]) if opcode == "REPAIR" else []
+              for cid in collars}
+    models = {cid: scoreboard.RepairOutcomes(env.descs[cid], program, faults[cid], RepairWord())
+              for cid in collars}
+    await env.clear_faults()
+    for cid in collars:
+        if faults[cid]:
+            await env.load_faults(cid, faults[cid])
+    await env.write(REG["CTRL"], 0)
+    await env.load_program(program)
+    await env.enable(collars)
+    env.clear_ops()
+    env.monitor_on = True
+    load_mark = len(env.loads)
+    t0 = await env.command(opcode)
+    await env.wait_idle(poll=8)
+    env.monitor_on = False
+    states = await env.all_status()
+    errors = []
+    rounds, words = {}, {}
+    for cid in collars:
+        desc = env.descs[cid]
+        plan = plans[cid]
+        ops = env.ops[cid]
+        model = models[cid]
+        label = "%s collar %d" % (opcode, cid)
+        status = STATUS_NAME[states[cid]] if states[cid] < 7 else str(states[cid])
+        hmb_env.cover_status(states[cid], opcode)
+        if opcode == "TEST":
+            if states[cid] != PASS or model.statuses() != {"PASS"}:
+                errors.append("%s: %s, model %s" % (label, status, sorted(model.statuses())))
+            errors += ["%s: %s" % (label, line)
+                       for line in hmb_env.compare_ops(cid, desc, plan, ops, env.dw)]
+        else:
+            _, fields, flags = await env.rrf_read(cid)
+            word = RepairWord.from_registers(fields, flags)
+            leaves = model.matching(status, word)
+            if not leaves:
+                errors.append("%s: %s with %s, model allows %s" % (
+                    label, status, scoreboard.word_text(word),
+                    "; ".join(sorted({"%s %s" % (leaf.status, scoreboard.word_text(leaf.word))
+                                      for leaf in model.leaves}))))
+                continue
+            repairs = model.repairs_for(leaves[0], word)
+            chunks = scoreboard.split_marches(ops, len(plan))
+            errors += scoreboard.march_errors(env, cid, chunks, repairs, plan, False, label)
+            if len(chunks) != len(repairs):
+                errors.append("%s: %d marches, model %d" % (label, len(chunks), len(repairs)))
+            rounds[cid] = repairs
+            words[cid] = word
+        if len(ops) >= len(plan):
+            overhead = ops[len(plan) - 1].cycle - t0 + 1 - len(plan)
+            print("WORST_PAIRS case=%s collar=%d distance=%d read_lat=%d overhead=%d" % (
+                opcode, cid, desc.distance, desc.read_lat, overhead))
+            if overhead > MARCH_C_OVERHEAD:
+                errors.append("%s: distance %d read latency %d, last OP of the first march "
+                              "%d cycles after 11N from the CMD write, limit %d" % (
+                                  label, desc.distance, desc.read_lat, overhead,
+                                  MARCH_C_OVERHEAD))
+    for cid in range(env.nc):
+        if cid not in collars and env.ops[cid]:
+            errors.append("%s: collar %d not enabled, %d OPs" % (opcode, cid, len(env.ops[cid])))
+
+    # chain loads of the rounds and every collar's repair registers
+    if opcode == "REPAIR" and len(rounds) == len(collars):
+        untouched = {cid: Repair() for cid in range(env.nc) if cid not in collars}
+        errors += scoreboard.reload_errors(env.descs, env.loads_since(load_mark), rounds,
+                                           untouched, opcode)
+        expected = empty_file(env.descs)
+        expected.update(words)
+        errors += await hmb_env.image_errors(env, expected, "%s: " % opcode)
+    errors += await accounted(env, opcode)
+    return errors
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def worst_pairs_test(dut):
+    """TEST of eight memories at the worst distance and read latency pairs."""
+    env, fuse = await powered(dut)
+    errors = await worst_pairs_run(env, fuse, "TEST")
+    hmb_env.export_coverage("worst_pairs_test")
+    assert not errors, "\n".join(errors[:30])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def worst_pairs_repair(dut):
+    """REPAIR of the same eight memories, each with two stuck-at cells."""
+    env, fuse = await powered(dut)
+    errors = await worst_pairs_run(env, fuse, "REPAIR")
+    hmb_env.export_coverage("worst_pairs_repair")
     assert not errors, "\n".join(errors[:30])
 
 
@@ -497,7 +617,8 @@ async def diag_stop_positions(dut):
 # =============================================================================
 # Runner
 # =============================================================================
-TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate", "diag_stop_positions"]
+TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate", "diag_stop_positions",
+         "worst_pairs_test", "worst_pairs_repair"]
 SOURCES = hmb_env.TOP_SOURCES
 FILE_LISTS = hmb_env.TOP_FILE_LISTS
 
@@ -534,3 +655,23 @@ def test_stress_programs():
             odd = sum(1 << bit for bit in range(1, desc.width, 2))
             assert len(fails) == 5 * desc.words and all(f.bits == odd for f in fails)
     assert FULL_DEPTH not in STRESS_COLLARS + COLUMN_COLLARS
+
+
+def test_worst_pairs():
+    """The worst-pair memories are eight collars below full depth, no other
+    collar has a worse pair, and the model repairs each of their fault sets."""
+    descs = hmb_env.build_descriptors("test")
+    collars = worst_pairs(descs)
+    pairs = sorted(((descs[cid].distance, descs[cid].read_lat) for cid in collars),
+                   reverse=True)
+    deepest = max(desc.distance for cid, desc in enumerate(descs) if cid != FULL_DEPTH)
+    assert len(collars) == 8 and FULL_DEPTH not in collars
+    assert pairs[0][0] == deepest
+    others = [cid for cid in range(len(descs)) if cid not in collars and cid != FULL_DEPTH]
+    assert all((descs[cid].distance, descs[cid].read_lat) <= pairs[-1] for cid in others)
+    program = program_of("march_c")
+    for cid in collars:
+        desc = descs[cid]
+        faults = worst_pair_faults(desc)
+        model = scoreboard.RepairOutcomes(desc, program, faults, RepairWord())
+        assert model.statuses() == {"REPAIRED"}, (cid, model.statuses())
