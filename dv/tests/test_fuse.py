@@ -518,7 +518,7 @@ async def fuse_verify_mismatch(dut):
     assert (first >> stuck_bit) & 1
     stuck = {3: 1 << stuck_bit}
     env, fuse = await fuse_powered(dut, array, stuck=stuck)
-    failures = []
+    _, failures = await check_loaded(env, fuse, array, collars=[], label="power-on: ")
     await fuse.write_word(cid, word)
     result, errors = await program_and_check(env, fuse, array, label="stuck bit: ",
                                              stuck=stuck)
