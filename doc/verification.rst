@@ -13,6 +13,12 @@ collars in every cycle and compares what it sees with the reference model
 ``hmb_model``. Expected values come from that model (march expansion, faulty
 memory and exhaustive repair analysis), never from the design.
 
+The testbench top also brings out the repair registers of every collar as
+``collar_image``, one 80-bit field per collar. Each field is the collar's
+``g_image.image_q`` register, read by hierarchical reference inside
+``hmb_top`` and zero-extended, with bit 0 being the bit that leaves the chain
+first. A collar without spares holds no image and its field reads zero.
+
 Every build is compiled with assertions on (``--assert``) and with the
 assertion checkers of ``rtl/hmb_sva.f``. Simulation starts from a random
 initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) on a fixed
@@ -130,6 +136,38 @@ the functional port is used to write and read every row of the memory, and the
 SRAM port must show the spare row and spare IO selection that the word
 implies.
 
+After every chain load, ``hmb_env.image_errors`` compares the repair
+registers of every collar with two chain images (interface specification
+11.2). The first is the image of the collar's repair register file word, read
+through RRF_ADDR, RRF_CMD, RRF_DATA and RRF_FLAGS. The second is the image of
+the model's word, which is given in the table below.
+
+.. list-table:: Model word of the repair register check
+   :header-rows: 1
+
+   * - Load
+     - Model word
+   * - Power-on
+     - ``hmb_model.fuse.sense`` of the model's fuse records on a cleared
+       file, which is the fused image. It is all zero on a blank array.
+   * - FUSE_SENSE
+     - ``hmb_model.fuse.sense`` of the model's records merged into the file
+       as it was before the command.
+   * - LOAD
+     - The words written through RRF_CMD.
+   * - REPAIR
+     - The file word, once it has matched an end of the model's search
+       (section 4.8), because the specification leaves the choice among
+       minimal repairs free. Memories not enabled keep their model word.
+
+The repair registers cannot be read over APB while a command runs, so the
+testbench also samples ``collar_image`` at every rise of ``repair_done``.
+After a REPAIR command, ``scoreboard.reload_errors`` requires one reload per
+round of the model and, after reload ``r``, every memory of the command to
+hold the repair of its march ``r`` (or of its last march) and every other
+collar its model word. The functional accesses on a sample of collars still
+check the remap itself at the SRAM port.
+
 4. Tests
 ========
 
@@ -147,7 +185,7 @@ The top-level tests are listed below in order of priority.
    * - ``smoke``
      - Reset from random state with ``pready`` low and every ``func_busy`` high during reset. An APB read with its setup phase in the first cycle after reset. BUSY during power-on, then ``repair_done`` and STATUS.RRF_READY. ID, CONFIG and every reset value. PSLVERR on a read-only register and an unmapped address, byte strobes, enable bits beyond the last collar, reserved bits.
    * - ``end_to_end_repair``
-     - TEST on a memory with two stuck-at cells gives FAIL and leaves its repair register file word zero. REPAIR then runs the march, analysis, write-back, chain load and retest. The memory is REPAIRED, the word covers both cells with the minimum number of spares and no fresh flag is left, the first march matches the plan without repair and the retest with it, and functional accesses show the remap.
+     - TEST on a memory with two stuck-at cells gives FAIL and leaves its repair register file word zero. REPAIR then runs the march, analysis, write-back, chain load and retest. The memory is REPAIRED, the word covers both cells with the minimum number of spares and no fresh flag is left, the first march matches the plan without repair and the retest with it, and functional accesses show the remap. The repair registers of every collar are checked after power-on, at the reload and after the command (section 3).
    * - ``march_c_every_collar``
      - March C on each of the 15 collars below full depth, one at a time. Every OP matches the plan on its planned cycle, and the start overhead of section 6.5 of the interface specification is printed per collar and must be at most 16.
    * - ``march_c_full_depth``
@@ -175,7 +213,7 @@ The top-level tests are listed below in order of priority.
    * - ``abort_repair_third_round``
      - REPAIR on five memories: one PASS, one IRREPARABLE, one repaired in the first round, one whose first spare row is faulty (repaired in the second round) and one whose first two spare rows are faulty and which holds a column spare from before the command, so that it needs a third round (section 4.4). ABORT comes once after the first fail of the third march of that memory and once in its fourth march. Afterwards that memory is NOT_TESTED and its word holds only the column spare from before, the memories proven in the first and second rounds are REPAIRED with their spares and no fresh flag, the others keep PASS and IRREPARABLE, every memory not enabled is NOT_TESTED, the chains hold the file and IRQ.DONE is set. The marches before the abort match the plan under the repair of their round.
    * - ``power_on_load_time``
-     - Load build. Cycles from STATUS.RRF_READY rising to ``repair_done``, measured by polling STATUS, must be at most 5,000. A LOAD of one row spare and one column spare per collar is then checked at the SRAM ports of seven collars.
+     - Load build. Cycles from STATUS.RRF_READY rising to ``repair_done``, measured by polling STATUS, must be at most 5,000. A LOAD of one row spare and one column spare per collar is then checked at the SRAM ports of seven collars. The repair registers of all 256 collars are checked after power-on and after the LOAD (section 3).
 
 4.2 Fault maps
 --------------
@@ -243,6 +281,9 @@ make target that runs it.
      - At most 5,000 cycles from the last sensed record.
    * - ``STRESS_MARCH_C case=<case> collar=<c> ... overhead=<n>``
      - ``every_read_fails`` (``make test-stress``)
+     - At most 16 cycles for each of the eight memories.
+   * - ``WORST_PAIRS case=<command> collar=<c> ... overhead=<n>``
+     - ``worst_pairs_test``, ``worst_pairs_repair`` (``make test-stress``)
      - At most 16 cycles for each of the eight memories.
    * - ``STRESS_RA2_LATENCY case=<case> collar=<c> cycles=<n>``
      - ``every_read_fails``, ``stuck_columns`` (``make test-stress``)
@@ -321,7 +362,8 @@ SRAM-port sequence with ``hmb_model.diag``, and are listed below.
 
 The fuse tests of ``test_fuse.py`` compare the fuse array, the program
 pulses, the senses and the repair register file with ``hmb_model.fuse``, and
-are listed below.
+are listed below. After every power-on, FUSE_SENSE and REPAIR they check the
+repair registers of every collar (section 3).
 
 .. list-table:: Fuse tests
    :header-rows: 1
@@ -616,7 +658,12 @@ The scoreboard checks listed below run after every step.
      - After every LOAD, FUSE_SENSE, REPAIR reload and power-on the file
        words equal the model's, and functional accesses on the collars
        concerned and a random one show the spare rows and spare IOs of the
-       chain image of the file word.
+       chain image of the file word. At the end of every step, so after
+       every load, the repair registers of every collar equal the chain
+       images of the file word and of the model's word, where after a
+       power-on the model's word comes from the model's fuse records. The
+       images at the reloads inside a REPAIR without ABORT follow the
+       model's rounds (section 3).
    * - Fuses
      - FUSE_PROG pulses, array, NEXT and fused flags against
        ``hmb_model.fuse.program``. After a power-on, the file and
@@ -691,6 +738,18 @@ listed below.
        and every read at an odd column-mux position fails on every IO, on
        collars 0, 5, 11, 13, 12, 14, 9 and 15. Column spares turn
        must-repair at full rate and the retests start further rounds.
+   * - ``worst_pairs_test``, ``worst_pairs_repair``
+     - March C on the eight memories below full depth with the highest pairs
+       of distance and read latency in the descriptor table, taken through
+       the model (collars 3, 4, 5, 6, 9, 10, 11 and 15, distance 3 to 6),
+       started by one TEST and by one REPAIR. Memories start in collar
+       order, so collar 11 (distance 6, read latency 3) starts seventh. Each
+       memory has two stuck-at cells under REPAIR. Every OP of every march
+       is compared with ``hmb_model.expand`` under the repair of its round,
+       and the last OP of each first march must come at most 11N + 16
+       cycles after the cycle in which the CMD write completes. The REPAIR
+       case also checks the reloads and the repair registers of every
+       collar (section 3).
    * - ``fail_log_full_rate``
      - DIAG with every read failing on collars 12 and 3, with STOP_N 0 (the
        log overflows, DROPPED counts the rest) and 96.
@@ -719,7 +778,10 @@ The invariants below are checked in every test where they apply.
 * No memory is reported REPAIRED with a faulty cell of the model left
   uncovered by its repair register file word.
 * The repair loaded into a collar equals its repair register file word, as
-  seen at the SRAM port in functional mode.
+  seen at the SRAM port in functional mode. In the random regression, the
+  fuse tests, the power-on test and ``end_to_end_repair`` the repair
+  registers of every collar also equal the image of the file word and of
+  the model's word after every load.
 * TEST never writes the repair register file.
 * The SRAM models see no access outside the array and no write on a bit that
   the memory does not have.
