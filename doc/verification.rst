@@ -765,6 +765,15 @@ listed below.
        takes END to follow the last OP, but a trailing pause delays it
        (section 6.1 of the interface specification), so for a stop in that
        pause the model's "END was already issued" line is not counted.
+   * - ``diag_stop_reversal``
+     - DIAG stops aimed exactly at the reversal from up(r0) to down(r0)
+       with STOP_N 1, 2 and a drawn value from 3 to 15, on collars 3, 10
+       and 15 (distance 3, 4 and 5). Stuck-at-1 cells on the last STOP_N
+       reads that precede the reversal by each collar's measured stop delay
+       place the stop there, as the model's reference stop rule confirms
+       before the run. ``stop_reversal`` of ``test_diag`` places the fail on
+       the last read before the reversal instead, so its stops fall inside
+       the next element. Each run is checked with ``check_diag``.
 
 5. Invariants
 =============

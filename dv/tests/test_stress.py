@@ -615,10 +615,67 @@ async def diag_stop_positions(dut):
 
 
 # =============================================================================
+# Stops at a direction reversal for small STOP_N
+# =============================================================================
+REVERSAL = "{any(w0); up(r0); down(r0); up(r0)}"
+
+# Distances 3, 4 and 5, each with room for the stop delay and 15 fails
+# before the reversal
+REVERSAL_COLLARS = [3, 10, 15]
+
+
+def reversal_faults(desc, program, delay, stop_n):
+    """Stuck-at-1 cells on the stop_n reads of up(r0) that end delay cycles
+    before its last read, so that the stop falls on the reversal to
+    down(r0). None when the element is too short."""
+    plan = expand(program, desc)
+    words = desc.words
+    target = 2 * words - 1 - delay
+    if target - (stop_n - 1) < words:
+        return None
+    return [hmb_env.fault("SA1", plan[target - k].addr, 0) for k in range(stop_n)]
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def diag_stop_reversal(dut):
+    """DIAG stops aimed at a direction reversal with STOP_N 1, 2 and a drawn
+    value from 3 to 15, from each collar's measured stop delay."""
+    env, _ = await powered(dut)
+    rng = random.Random("diag_stop_reversal")
+    await env.write(REG["CTRL"], 0)
+    delays, errors = await measure_delays(env, REVERSAL_COLLARS)
+    env.log.info("stop delays %s", delays)
+    program = hmb_env.parse(REVERSAL)
+    for stop_n in (1, 2, rng.randint(3, 15)):
+        for cid in [cid for cid in REVERSAL_COLLARS if cid in delays]:
+            label = "reversal STOP_N %d collar %d" % (stop_n, cid)
+            faults = reversal_faults(env.descs[cid], program, delays[cid], stop_n)
+            if faults is None:
+                errors.append("%s: no room for a stop delay of %d" % (label, delays[cid]))
+                continue
+            runs, skipped = diag_memories(env.descs, [cid], program, {cid: faults})
+            aimed = reference_stops(runs, stop_n, delays[cid])
+            if not aimed or stop_kind(runs[0].plan, aimed[0][1]) != "reversal":
+                errors.append("%s: the model's first stop is not at the reversal" % label)
+                continue
+            await diag_env.load_diag_faults(env, {cid: faults})
+            outcome = await diag_env.run_diag(env, [cid], program, stop_n)
+            lines = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+            seen = [stop_kind(runs[0].plan, stop.resume) for stop in outcome.stops]
+            env.log.info("%s: stops at %s", label, seen)
+            if seen[:1] != ["reversal"]:
+                lines.append("first stop at %s, aimed at the reversal" % seen[:1])
+            errors += ["%s: %s" % (label, line) for line in lines]
+            errors += await accounted(env, label)
+    diag_env.export_coverage("diag_stop_reversal")
+    assert not errors, "\n".join(errors[:30])
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate", "diag_stop_positions",
-         "worst_pairs_test", "worst_pairs_repair"]
+         "worst_pairs_test", "worst_pairs_repair", "diag_stop_reversal"]
 SOURCES = hmb_env.TOP_SOURCES
 FILE_LISTS = hmb_env.TOP_FILE_LISTS
 
