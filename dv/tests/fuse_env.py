@@ -323,8 +323,9 @@ async def check_port_remap(env, cid, repair, writes=6, rng=None):
 
 async def check_loaded(env, fuse, array, collars=None, label="", words=None):
     """File, FUSE_STATUS, ERROR.FUSE, the repair registers of every collar and
-    the remap of collars after a sense of array, all against the model. words is the file before the sense, None after a
-    clk reset. Returns the model's sense result and a list of errors."""
+    the remap of collars after a sense of array, all against the model. words
+    is the file before the sense, None after a clk reset. Returns the model's
+    sense result and a list of errors."""
     model = fuse_model.sense(array, env.descs, words=words, records=fuse.records)
     errors = []
     got = await fuse.file()
