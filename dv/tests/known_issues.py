@@ -9,10 +9,9 @@ import pytest
 
 FUSE_CUT = ("on the load build FUSE_PROG of the collar 0x93 spare gives no pulse "
             "within 20,000 cycles, before the first cut")
-WORST_PAIRS = ("the eight memories start one cycle apart in collar order, so collar 11 "
-               "(distance 6, seventh) and collar 15 (distance 5, eighth) issue their last "
-               "March C OP 18 cycles after 11N from the CMD write, over the 16 of "
-               "interface 6.5")
+ENABLE_LAST = ("the first batch is prepared one memory per cycle after the ENABLE write, "
+               "so with CMD right after it four of the eight memories take 18 to 21 "
+               "cycles of March C overhead, over the 16 of interface 6.5")
 
 KNOWN_FAILURES = {
     "power_on_initial_state": (
@@ -23,8 +22,7 @@ KNOWN_FAILURES = {
         "never shows READY"),
     "fuse_cut_early_pulses": FUSE_CUT,
     "fuse_cut_late_pulses": FUSE_CUT,
-    "worst_pairs_test": WORST_PAIRS,
-    "worst_pairs_repair": WORST_PAIRS,
+    "worst_pairs_enable_last": ENABLE_LAST,
 }
 
 

@@ -263,10 +263,11 @@ def worst_pair_faults(desc):
             hmb_env.fault("SA0", desc.address(last, desc.mux - 1), desc.width - 1)]
 
 
-async def worst_pairs_run(env, fuse, opcode):
+async def worst_pairs_run(env, fuse, opcode, enable_last=False):
     """March C on the eight worst-pair memories started by one command. Every
     OP of every march against the model, and the last OP of each first march
-    within 11N + 16 cycles of the CMD write."""
+    within 11N + 16 cycles of the CMD write. With enable_last the ENABLE word
+    that holds the eight is the last write before CMD."""
     collars = worst_pairs(env.descs)
     program = program_of("march_c")
     plans = {cid: expand(program, env.descs[cid]) for cid in collars}
@@ -280,10 +281,15 @@ async def worst_pairs_run(env, fuse, opcode):
             await env.load_faults(cid, faults[cid])
     await env.write(REG["CTRL"], 0)
     await env.load_program(program)
-    await env.enable(collars)
+    if enable_last:
+        await env.enable([])
+    else:
+        await env.enable(collars)
     env.clear_ops()
     env.monitor_on = True
     load_mark = len(env.loads)
+    if enable_last:
+        await env.write(REG["ENABLE"], sum(1 << cid for cid in collars))
     t0 = await env.command(opcode)
     await env.wait_idle(poll=8)
     env.monitor_on = False
@@ -360,6 +366,15 @@ async def worst_pairs_repair(dut):
     env, fuse = await powered(dut)
     errors = await worst_pairs_run(env, fuse, "REPAIR")
     hmb_env.export_coverage("worst_pairs_repair")
+    assert not errors, "\n".join(errors[:30])
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def worst_pairs_enable_last(dut):
+    """TEST of the same eight memories with their ENABLE write right before CMD."""
+    env, fuse = await powered(dut)
+    errors = await worst_pairs_run(env, fuse, "TEST", enable_last=True)
+    hmb_env.export_coverage("worst_pairs_enable_last")
     assert not errors, "\n".join(errors[:30])
 
 
@@ -675,7 +690,8 @@ async def diag_stop_reversal(dut):
 # Runner
 # =============================================================================
 TESTS = ["every_read_fails", "stuck_columns", "fail_log_full_rate", "diag_stop_positions",
-         "worst_pairs_test", "worst_pairs_repair", "diag_stop_reversal"]
+         "worst_pairs_test", "worst_pairs_repair", "worst_pairs_enable_last",
+         "diag_stop_reversal"]
 SOURCES = hmb_env.TOP_SOURCES
 FILE_LISTS = hmb_env.TOP_FILE_LISTS
 
