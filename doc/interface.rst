@@ -401,7 +401,7 @@ The register map is given in the table below.
      - FUSE_STATUS
      - RO
      - 0
-     - [9:0] NEXT: first blank record, [25:16] BAD: records ignored at the last sense.
+     - [10:0] NEXT: first blank record, [26:16] BAD: records ignored at the last sense.
 
 Memories beyond ``NC`` read as zero in ENABLE and MEM_STATUS, and their enable
 bits cannot be set. The FLOG registers read as zero and FLOG_CTRL and FLOG_PTR
@@ -991,7 +991,7 @@ loads the chains. BUSY is held and commands are refused until the load ends.
 12.1 Record format
 ------------------
 
-The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in the test and pnr builds, 1,024 in the load and full builds).
+The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in the test and pnr builds, 1,024 in the load, sweep and full builds).
 The image is append-only. Each record names one spare, as shown below.
 
 .. list-table:: Fuse record (32 bits)

@@ -231,9 +231,9 @@
  * =============================================================================
  */
 #define HMB_FUSE_STATUS_NEXT_SHIFT    0u
-#define HMB_FUSE_STATUS_NEXT_MASK     (0x3FFu << HMB_FUSE_STATUS_NEXT_SHIFT)
+#define HMB_FUSE_STATUS_NEXT_MASK     (0x7FFu << HMB_FUSE_STATUS_NEXT_SHIFT)
 #define HMB_FUSE_STATUS_BAD_SHIFT     16u
-#define HMB_FUSE_STATUS_BAD_MASK      (0x3FFu << HMB_FUSE_STATUS_BAD_SHIFT)
+#define HMB_FUSE_STATUS_BAD_MASK      (0x7FFu << HMB_FUSE_STATUS_BAD_SHIFT)
 #define HMB_FUSE_RECORDS              256u
 
 /* =============================================================================

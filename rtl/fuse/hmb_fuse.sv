@@ -22,6 +22,14 @@ module hmb_fuse
     output logic [        4:0] efuse_bit
 );
 
+  // NEXT and BAD count up to FUSE_RECORDS itself, so a full array or one bad
+  // record per index still fits.
+  if (FUSE_RECORDS >= (1 << FUSE_CNT_W)) begin : g_count_width
+    $error(
+        "hmb_fuse: %0d fuse records do not fit the %0d-bit record count", FUSE_RECORDS, FUSE_CNT_W
+    );
+  end
+
   // ===========================================================================
   // Command state
   // ===========================================================================

@@ -53,7 +53,7 @@ package hmb_pkg;
   localparam int unsigned FLOG_CNT_W = 8;
   localparam int unsigned FLOG_STOP_MAX = 96;
   localparam int unsigned FLOG_WORDS = 7;
-  localparam int unsigned FUSE_CNT_W = 10;
+  localparam int unsigned FUSE_CNT_W = 11;
 
   // ===========================================================================
   // Test bus command
