@@ -2,7 +2,7 @@
 # Makefile : lint, elaboration and test entry points
 # =============================================================================
 
-BUILDS     := test pnr load full
+BUILDS     := test pnr load sweep full
 TOP        := hmb_top
 BUILD_DIR  := build
 VENV       := $(BUILD_DIR)/venv

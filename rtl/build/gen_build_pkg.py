@@ -89,6 +89,22 @@ LOAD = dict(slots=8, fanout=16, branch=[0] * 16, fuse_records=1024,
             collars=load_collars())
 
 
+def sweep_collars():
+    """The load build's collars with 16x8 memories, and 2048 rows in collar
+    0x93 so that its row records have as many 1s as on the load build."""
+    out = []
+    for cid, collar in enumerate(load_collars()):
+        rows = 2048 if cid == 0x93 else 16
+        out.append((rows, 0, 8) + collar[3:])
+    return out
+
+
+# Test runs are short on this build, because its memories are small and the
+# SRAM models cost little to compile.
+SWEEP = dict(slots=8, fanout=16, branch=[0] * 16, fuse_records=1024,
+             collars=sweep_collars())
+
+
 def full_collars():
     """256 mixed collars up to 16K words and 144 bits, images of 72 bits or less."""
     rng = random.Random(7)
@@ -117,15 +133,20 @@ FULL = dict(slots=8, fanout=16,
             branch=[2 + (g % 5) if g % 8 != 1 else 2 for g in range(16)],
             fuse_records=1024, collars=full_collars())
 
-BUILDS = dict(test=TEST, pnr=PNR, load=LOAD, full=FULL)
+BUILDS = dict(test=TEST, pnr=PNR, load=LOAD, sweep=SWEEP, full=FULL)
 
 
 def clog2(value):
     return max(1, math.ceil(math.log2(value))) if value > 1 else 1
 
 
+# FUSE_STATUS.NEXT and BAD are 11 bits wide and reach FUSE_RECORDS itself
+FUSE_COUNT_W = 11
+
+
 def check(name, build):
     ids = range(len(build["collars"]))
+    assert build["fuse_records"] < 1 << FUSE_COUNT_W, name
     for cid in ids:
         rows, mux, width, lat, dist, srow, scol, rmask, cmask, twist, weight, chain = build["collars"][cid]
         words = rows << mux
