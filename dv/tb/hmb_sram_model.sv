@@ -37,6 +37,10 @@ module hmb_sram_model #(
 );
   import hmb_tb_pkg::*;
 
+  // Kept out of line so that a build with hundreds of models compiles one
+  // copy of this code per geometry, not one per instance.
+  /* verilator no_inline_module */
+
   // ===========================================================================
   // Geometry
   // ===========================================================================
@@ -52,17 +56,23 @@ module hmb_sram_model #(
   logic [CELL_W-1:0] cells [PHYS_WORDS];
 
   fault_t table_q [FAULTS];
+  logic   loaded_q;
 
   // ===========================================================================
   // Fault table
   // ===========================================================================
+  // loaded_q is set by any valid entry (valid is the top bit) and cleared only
+  // with the table, so an access skips the table scans while the memory has no
+  // fault.
   always_ff @(posedge clk) begin
     if (fault_clear) begin
       for (int i = 0; i < FAULTS; i++) begin
         table_q[i] <= '0;
       end
+      loaded_q <= 1'b0;
     end else if (fault_we) begin
       table_q[fault_index] <= fault_t'(fault_data);
+      loaded_q <= loaded_q | fault_data[FAULT_W-1];
     end
   end
 
@@ -124,12 +134,29 @@ module hmb_sram_model #(
     end else begin
       word = int'(address);
     end
-    for (int i = 0; i < FAULTS; i++) begin
-      if (table_q[i].valid && table_q[i].kind == F_AF_MAP && table_q[i].word == 15'(word)) begin
-        word = int'(table_q[i].target);
+    if (loaded_q) begin
+      for (int i = 0; i < FAULTS; i++) begin
+        if (table_q[i].valid && table_q[i].kind == F_AF_MAP && table_q[i].word == 15'(word)) begin
+          word = int'(table_q[i].target);
+        end
       end
     end
     return word;
+  endfunction
+
+  // Entries apply in table order, so the last one naming a cell wins, as in
+  // stuck() for each bit.
+  function automatic logic [CELL_W-1:0] stuck_word(input int unsigned word,
+                                                   input logic [CELL_W-1:0] value);
+    logic [CELL_W-1:0] result;
+    result = value;
+    for (int i = 0; i < FAULTS; i++) begin
+      if (table_q[i].valid && table_q[i].word == 15'(word) && int'(table_q[i].bit_index) < CELL_W) begin
+        if (table_q[i].kind == F_SA0) result[table_q[i].bit_index] = 1'b0;
+        if (table_q[i].kind == F_SA1) result[table_q[i].bit_index] = 1'b1;
+      end
+    end
+    return result;
   endfunction
 
   function automatic logic stuck(input int unsigned word, input int unsigned bit_index,
@@ -179,7 +206,7 @@ module hmb_sram_model #(
           new_word  = (old_word & ~mask_word) | (port_to_cell(wdata) & mask_word);
 
           // transition faults hold the old value
-          for (int i = 0; i < FAULTS; i++) begin
+          for (int i = 0; i < FAULTS && loaded_q; i++) begin
             if (table_q[i].valid && table_q[i].word == 15'(word)) begin
               if (table_q[i].kind == F_TF_UP && !old_word[table_q[i].bit_index] &&
                   new_word[table_q[i].bit_index]) begin
@@ -191,13 +218,13 @@ module hmb_sram_model #(
               end
             end
           end
-          for (int b = 0; b < CELL_W; b++) begin
-            new_word[b] = stuck(word, b, new_word[b]);
+          if (loaded_q) begin
+            new_word = stuck_word(word, new_word);
           end
           cells[word] = new_word;
 
           // coupling faults fire on the aggressor transition
-          for (int i = 0; i < FAULTS; i++) begin
+          for (int i = 0; i < FAULTS && loaded_q; i++) begin
             if (table_q[i].valid && (table_q[i].kind == F_CF_INV || table_q[i].kind == F_CF_ID) &&
                 table_q[i].aggr_word == 15'(word) &&
                 old_word[table_q[i].aggr_bit] != new_word[table_q[i].aggr_bit] &&
@@ -215,8 +242,8 @@ module hmb_sram_model #(
         end else begin
           read_now = 1'b1;
           old_word = cells[word];
-          for (int b = 0; b < CELL_W; b++) begin
-            old_word[b] = stuck(word, b, old_word[b]);
+          if (loaded_q) begin
+            old_word = stuck_word(word, old_word);
           end
           port_word = cell_to_port(old_word);
         end
