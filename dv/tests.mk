@@ -17,6 +17,11 @@ test-top-smoke:
 test-power-on:
 	$(PYTHON) -m pytest -q dv/tests/test_power_on.py
 
-# load build with its SRAM models, outside the regression
+# sweep build with its SRAM models, outside the regression; with pytest-xdist
+# both files share the model build and the job slots
+LOAD_WORKERS = $(shell $(PYTHON) -c "import xdist" > /dev/null 2>&1 && \
+                 echo "-n 2 --dist loadfile")
+
 test-load:
-	HMB_LOAD_TESTS=1 $(PYTHON) -m pytest -q -s dv/tests/test_pairs.py dv/tests/test_fuse_cut.py
+	HMB_LOAD_TESTS=1 $(PYTHON) -m pytest -q -s $(LOAD_WORKERS) --durations=0 \
+	  dv/tests/test_pairs.py dv/tests/test_fuse_cut.py

@@ -6,9 +6,8 @@ import os
 
 import hmb_env
 
-# The load-build tests need the 256-collar model with all its SRAM models,
-# which took about 45 minutes to build on a shared machine, so they run under
-# make test-load and not in the regression.
+# The pair and fuse cut tests need a 256-collar model with its SRAM models,
+# the sweep build, so they run under make test-load and not in the regression.
 if os.environ.get("HMB_LOAD_TESTS") != "1":
     collect_ignore = ["test_pairs.py", "test_fuse_cut.py"]
 

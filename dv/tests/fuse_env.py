@@ -14,7 +14,38 @@ from hmb_model import fuse as fuse_model
 from hmb_model.fuse import COLUMN, ROW, Record, RepairWord
 
 FUSE_STATUS = 0x1E0
+COUNT_MASK = 0x7FF
+
+# FUSE_PROG timing (interface 12.4)
 PULSE_CYCLES = 16
+PULSE_GAP = 1
+FIRST_PULSE_LATENCY = 11
+
+
+def first_pulse_max(collars):
+    """Latest cycle of the first pulse, counted from the CMD write."""
+    return collars + FIRST_PULSE_LATENCY
+
+
+def pulses_end_max(collars, count):
+    """Latest cycle after the CMD write in which the count-th pulse has ended,
+    when every pulse belongs to the first record."""
+    return first_pulse_max(collars) + count * PULSE_CYCLES + (count - 1) * PULSE_GAP
+
+
+def pulse_timing_errors(pulses, t0, collars):
+    """The first pulse against its latest cycle, and one low cycle before
+    each further pulse of the same record."""
+    errors = []
+    if pulses and pulses[0].start - t0 > first_pulse_max(collars):
+        errors.append("first pulse %d cycles after the CMD write, at most %d" % (
+            pulses[0].start - t0, first_pulse_max(collars)))
+    for before, pulse in zip(pulses, pulses[1:]):
+        gap = pulse.start - before.start - before.length
+        if pulse.index == before.index and gap != PULSE_GAP:
+            errors.append("record %d bit %d after %d low cycles, expected %d" % (
+                pulse.index, pulse.bit, gap, PULSE_GAP))
+    return errors[:4]
 
 
 class Pulse:
@@ -162,7 +193,7 @@ class FuseEnv:
     # -------------------------------------------------------------------------
     async def status(self):
         word = await self.env.read(FUSE_STATUS)
-        return word & 0x3FF, (word >> 16) & 0x3FF
+        return word & COUNT_MASK, (word >> 16) & COUNT_MASK
 
     async def file(self, collars=None):
         result = {}

@@ -550,6 +550,10 @@ COMPILER_OPT = os.environ.get("HMB_COMPILER_OPT", "-O1")
 # cost more build time than it saves in simulation
 SMOKE_BUILDS = ("top_options_off", "top_diag_absent")
 
+# The sweep build's 256 collars carry no line coverage, which only slows
+# them down, because make coverage counts the regression's runs alone.
+UNCOVERED_BUILDS = ("top_sweep", "top_sweep_nosva")
+
 JOBS = max(1, int(os.environ.get("HMB_JOBS", os.cpu_count() or 4)))
 PREFIX = "Vtop"
 
@@ -857,7 +861,7 @@ def sim_build(name, toplevel, sources, file_lists=(), parameters=None, args=None
         # The testbench top's own signals are public through its control
         # file. Public access to every design net slows the model down.
         controls = ["dv/tb/hmb_tb_top.vlt"]
-        if COVERAGE:
+        if COVERAGE and name not in UNCOVERED_BUILDS:
             args = list(SIM_ARGS if args is None else args)
             args += [item for item in COVERAGE_ARGS if item not in args]
     sources = [source for source in sources if pathlib.Path(source).suffix == ".vlt"] + \
@@ -980,6 +984,30 @@ def top_results(request, module):
     sim_build(TOP_NAME, "hmb_tb_top", TOP_SOURCES, TOP_FILE_LISTS)
     seed = int(os.environ.get("HMB_SEED", "1"))
     return sim_run_many(TOP_NAME, "hmb_tb_top", module, selected, seed)
+
+
+# The sweep build with its SRAM models, for make test-load
+SWEEP_NAME = "top_sweep" if TOP_SVA else "top_sweep_nosva"
+SWEEP_FILE_LISTS = ["rtl/hmb_sweep.f"] + (["rtl/hmb_sva.f"] if TOP_SVA else [])
+
+
+def sweep_results(request, module):
+    """Build the sweep build once and run the selected cases of one test
+    module in parallel simulators."""
+    selected = [item.callspec.params["testcase"] for item in request.session.items
+                if item.module.__name__ == module and hasattr(item, "callspec")]
+    if not selected:
+        return {}
+    sim_build(SWEEP_NAME, "hmb_tb_top", TOP_SOURCES, SWEEP_FILE_LISTS)
+    seed = int(os.environ.get("HMB_SEED", "1"))
+    return sim_run_many(SWEEP_NAME, "hmb_tb_top", module, selected, seed)
+
+
+def check_sweep_case(results, testcase):
+    total, failed = results[testcase]
+    log = sim_log(SWEEP_NAME, testcase)
+    assert total == 1, "%s did not run\n%s" % (testcase, failure_text(log))
+    assert failed == 0, "%s failed\n%s" % (testcase, failure_text(log))
 
 
 def check_top_case(results, testcase):

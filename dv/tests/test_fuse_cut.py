@@ -1,8 +1,8 @@
 # =============================================================================
-# test_fuse_cut.py : fuse records cut by rst_n, on the load build
+# test_fuse_cut.py : cut and full fuse records on the sweep build
 # =============================================================================
 
-import os
+import random
 
 import cocotb
 import pytest
@@ -30,8 +30,8 @@ RECORD_ONES = 15
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def load_powered(dut):
-    env = Env(dut, build="load")
+async def powered(dut):
+    env = Env(dut, build="sweep")
     dut.efuse_preload_stuck.value = 0
     dut.efuse_peek_addr.value = 0
     fuse = FuseEnv(env)
@@ -142,13 +142,16 @@ async def cut_after(env, fuse, word, count):
     if [index for index, _ in result.written] != [0]:
         errors.append("model writes %r, expected one record at 0" % result.written)
     mark = fuse.mark()
-    await env.command("FUSE_PROG")
-    for _ in range(20000):
+    t0 = await env.command("FUSE_PROG")
+    limit = fuse_env.pulses_end_max(env.nc, count)
+    while len(fuse.pulses_since(mark)) < count or int(dut.efuse_prog.value):
         await FallingEdge(dut.clk)
-        if len(fuse.pulses_since(mark)) >= count and not int(dut.efuse_prog.value):
-            break
-    else:
-        raise AssertionError("%sFUSE_PROG gave %d pulses" % (label, len(fuse.pulses_since(mark))))
+        if env.cycle - t0 > limit:
+            raise AssertionError("%sFUSE_PROG gave %d pulses in the %d cycles of interface "
+                                 "12.4" % (label, len(fuse.pulses_since(mark)), limit))
+    errors += fuse_env.pulse_timing_errors(fuse.pulses_since(mark), t0, env.nc)
+    env.log.info("%sfirst pulse %d cycles after the CMD write, at most %d", label,
+                 fuse.pulses_since(mark)[0].start - t0, fuse_env.first_pulse_max(env.nc))
     # The edge that ends this cycle samples the reset, so no further pulse starts.
     dut.rst_n.value = 0
     await reset_checked(env, label)
@@ -167,7 +170,7 @@ async def cut_pulses(dut, first, last, name):
     spare is programmed again at NEXT and applied after a further power-on.
     A cut after the last pulse leaves a whole record, which the model takes
     as valid."""
-    env, fuse = await load_powered(dut)
+    env, fuse = await powered(dut)
     assert env.nc == 256 and CUT_COLLAR < env.nc
     desc = env.descs[CUT_COLLAR]
     assert CUT_SLOT < desc.spare_rows and CUT_ADDR < desc.rows
@@ -245,36 +248,50 @@ async def fuse_cut_late_pulses(dut):
 
 
 # =============================================================================
+# Full array
+# =============================================================================
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def fuse_full_array(dut):
+    """FUSE_RECORDS valid records: the sense sets NEXT to FUSE_RECORDS, and
+    FUSE_PROG of a fresh spare sets ERROR.FUSE and gives no pulse."""
+    env, fuse = await powered(dut)
+    assert fuse.records == 1024
+    array = fuse_env.random_records(env.descs, fuse.records, random.Random(11))
+    await fuse.reset_with(array)
+    await env.power_on(limit=POWER_ON_LIMIT)
+    model, failures = await sensed(env, fuse, array, [CUT_COLLAR], [], "full array: ")
+    if (model.next, model.bad) != (fuse.records, 0):
+        failures.append("model NEXT %d BAD %d on a full array" % (model.next, model.bad))
+
+    word = fresh_word(rows=[(CUT_SLOT, CUT_ADDR)])
+    await fuse.write_word(CUT_COLLAR, word)
+    before = dict(model.words)
+    before[CUT_COLLAR] = word.copy()
+    result, errors = await program_checked(env, fuse, before, array, "full array: ")
+    failures += errors
+    if not result.error or result.pulses:
+        failures.append("model error %d with %d pulses on a full array" % (
+            result.error, len(result.pulses)))
+    fuse_env.cover_event("prog_full")
+    assert not failures, "\n".join(failures[:30])
+    await final_checks(env, fuse)
+    hmb_env.export_coverage("fuse_full_array")
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 TESTS = [
     "fuse_cut_early_pulses",
     "fuse_cut_late_pulses",
+    "fuse_full_array",
 ]
-
-SOURCES = hmb_env.TOP_SOURCES
-
-# HMB_SVA=0 leaves the assertion checkers out, for diagnosis only
-SVA = os.environ.get("HMB_SVA", "1") != "0"
-# The same simulator as test_pairs.py, the load build with its SRAM models
-LOAD_NAME = "top_load_sram" + ("" if SVA else "_nosva")
-LOAD_FILE_LISTS = ["rtl/hmb_load.f"] + (["rtl/hmb_sva.f"] if SVA else [])
-
 
 @pytest.fixture(scope="module")
 def results(request):
-    selected = [item.callspec.params["testcase"] for item in request.session.items
-                if item.module.__name__ == __name__ and hasattr(item, "callspec")]
-    if not selected:
-        return {}
-    hmb_env.sim_build(LOAD_NAME, "hmb_tb_top", SOURCES, LOAD_FILE_LISTS)
-    seed = int(os.environ.get("HMB_SEED", "1"))
-    return hmb_env.sim_run_many(LOAD_NAME, "hmb_tb_top", "test_fuse_cut", selected, seed)
+    return hmb_env.sweep_results(request, __name__)
 
 
 @pytest.mark.parametrize("testcase", [known_issues.param(case) for case in TESTS])
 def test_fuse_cut(results, testcase):
-    total, failed = results[testcase]
-    log = hmb_env.sim_log(LOAD_NAME, testcase)
-    assert total == 1, "%s did not run\n%s" % (testcase, hmb_env.failure_text(log))
-    assert failed == 0, "%s failed\n%s" % (testcase, hmb_env.failure_text(log))
+    hmb_env.check_sweep_case(results, testcase)

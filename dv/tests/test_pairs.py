@@ -1,8 +1,6 @@
 # =============================================================================
-# test_pairs.py : distance and read latency pairs on the load build
+# test_pairs.py : distance and read latency pairs on the sweep build
 # =============================================================================
-
-import os
 
 import cocotb
 import pytest
@@ -27,7 +25,7 @@ READ_LATENCIES = range(1, 4)
 # Shared steps
 # =============================================================================
 async def load_powered(dut):
-    env = Env(dut, build="load")
+    env = Env(dut, build="sweep")
     await env.start()
     await env.power_on(limit=POWER_ON_LIMIT)
     pairs = sorted((env.descs[cid].distance, env.descs[cid].read_lat) for cid in PAIR_COLLARS)
@@ -153,7 +151,7 @@ def word_faults(desc, cid, avoid):
     the row and IO of the fault avoid."""
     addr = (97 * cid + 41) % desc.words
     if addr == avoid.index:
-        addr = (addr + 16) % desc.words
+        addr = (addr + 1) % desc.words
     kind = "SA0" if cid % 2 else "SA1"
     bits = []
     for step in range(desc.width):
@@ -276,26 +274,11 @@ TESTS = [
     "attribution_pairs",
 ]
 
-# HMB_SVA=0 leaves the assertion checkers out, for diagnosis only
-SVA = os.environ.get("HMB_SVA", "1") != "0"
-PAIRS_NAME = "top_load_sram" + ("" if SVA else "_nosva")
-PAIRS_FILE_LISTS = ["rtl/hmb_load.f"] + (["rtl/hmb_sva.f"] if SVA else [])
-
-
 @pytest.fixture(scope="module")
 def results(request):
-    selected = [item.callspec.params["testcase"] for item in request.session.items
-                if item.module.__name__ == __name__ and hasattr(item, "callspec")]
-    if not selected:
-        return {}
-    hmb_env.sim_build(PAIRS_NAME, "hmb_tb_top", hmb_env.TOP_SOURCES, PAIRS_FILE_LISTS)
-    seed = int(os.environ.get("HMB_SEED", "1"))
-    return hmb_env.sim_run_many(PAIRS_NAME, "hmb_tb_top", "test_pairs", selected, seed)
+    return hmb_env.sweep_results(request, __name__)
 
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_pairs(results, testcase):
-    total, failed = results[testcase]
-    log = hmb_env.sim_log(PAIRS_NAME, testcase)
-    assert total == 1, "%s did not run\n%s" % (testcase, hmb_env.failure_text(log))
-    assert failed == 0, "%s failed\n%s" % (testcase, hmb_env.failure_text(log))
+    hmb_env.check_sweep_case(results, testcase)
