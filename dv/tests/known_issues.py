@@ -7,9 +7,6 @@ the coverage report accepts its failed runs."""
 
 import pytest
 
-FUSE_CUT = ("on the load build FUSE_PROG of the collar 0x93 spare gives no pulse "
-            "within 20,000 cycles, before the first cut")
-
 KNOWN_FAILURES = {
     "every_read_fails": (
         "with eight memories started together and every read failing, one "
@@ -20,8 +17,6 @@ KNOWN_FAILURES = {
     "tap_first_access": (
         "on two random initial states the first REG_ACCESS write after power-on "
         "never shows READY"),
-    "fuse_cut_early_pulses": FUSE_CUT,
-    "fuse_cut_late_pulses": FUSE_CUT,
 }
 
 
