@@ -94,7 +94,7 @@ The findings and their status are listed in the table below.
      - A fuse bit only goes from 0 to 1, so a record cut by a reset during FUSE_PROG reads back with some of its 1s missing, and the interleaved 6-bit parity missed any even number of missing 1s in one group. A row record for collar 0x82, programmed from the marker and then from bit 0 upward and cut after bit 23, has bits 24 to 30 blank and read as a valid record for collar 0x00, so it repaired a row of the wrong memory.
      - High
      - Bit 5 is zero and bits 4:0 hold the number of 0 bits among bits 31:6. A missing 1 raises that count or lowers the stored one, so every record with 1s missing is bad. The zero count is registered beside the descriptor lookup at the sense, and added in the set-up cycle of FUSE_PROG.
-     - ``test_fuse_cut[fuse_cut_early_pulses]`` and ``test_fuse_cut[fuse_cut_late_pulses]`` (collar 0x93 of the load build, cut after each of its 15 pulses), the fuse record cases of ``dv/model/test_model.py``, and the unit bench cases ``test_rrf_bench[fuse_missing_ones]`` (every cut of the program order, single and random missing 1s, pairs of one former parity lane, the collar 0x82 case) and ``test_rrf_bench[reset_mid_program]``.
+     - ``test_fuse_cut[fuse_cut_early_pulses]`` and ``test_fuse_cut[fuse_cut_late_pulses]`` (collar 0x93 of the sweep build, cut after each of its 15 pulses), the fuse record cases of ``dv/model/test_model.py``, and the unit bench cases ``test_rrf_bench[fuse_missing_ones]`` (every cut of the program order, single and random missing 1s, pairs of one former parity lane, the collar 0x82 case) and ``test_rrf_bench[reset_mid_program]``.
    * - R-15
      - The acknowledge that enters the ``tck`` synchronizer was decoded from the two-bit transfer state of ``hmb_tap_cdc``. A glitch of that decode after a ``clk`` edge could be sampled by ``tck`` as an acknowledge.
      - Medium
@@ -108,5 +108,10 @@ The findings and their status are listed in the table below.
    * - R-17
      - The simulated builds carried 10 of the 21 pairs of test bus distance (0 to 6) and read latency (1 to 3), all in the test build, so the tag and attribution path never ran at, for example, distance 0 with read latency 3.
      - Medium
-     - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
+     - Collars 0 to 20 of the load and sweep builds carry one pair each, which covers all 21. The tests run on the sweep build, whose small memories keep the run short.
      - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
+   * - R-18
+     - FUSE_STATUS.NEXT and BAD were 10 bits wide, which cannot hold the 1,024 of ``FUSE_RECORDS`` in the load, sweep and full builds. The full-array compare of FUSE_PROG truncated 1,024 to 0, so on a blank array, for example with a fresh spare in collar 0x93, FUSE_PROG set ERROR.FUSE and ended without a pulse, and a sense of a full array would have set NEXT to 0.
+     - High
+     - The record counts are 11 bits, FUSE_STATUS holds NEXT in bits 10:0 and BAD in bits 26:16, ``hmb_fuse`` stops elaboration when ``FUSE_RECORDS`` does not fit and the build generator refuses such a table. The specification bounds the first pulse at ``NC + 11`` cycles after the CMD write.
+     - ``test_fuse_cut[fuse_cut_early_pulses]`` and ``test_fuse_cut[fuse_cut_late_pulses]`` (blank array, first pulse against the bound) and ``test_fuse_cut[fuse_full_array]`` (NEXT of 1,024, FUSE_PROG refused without a pulse), on the sweep build under ``make test-load``.

@@ -1092,6 +1092,15 @@ program reads the file once, one word per cycle, and ends without a pulse.
 The fused flags are the only change to the repair register file, and no chain
 load follows.
 
+The file is read from collar 0 at one word per cycle, and no other requester
+meets the walk because RRF_CMD is refused while BUSY is set. The first pulse
+therefore waits at most for the walk to reach collar ``NC - 1``. With ``t0``
+the cycle in which the CMD write completes (6.5), the first ``efuse_prog`` of
+a FUSE_PROG that has a spare to program rises no later than cycle
+``t0 + NC + 11``, which is ``t0 + 267`` in the 256-collar builds. The bound
+includes a command held behind a microcode write (5.1). Within one record,
+``efuse_prog`` is low for exactly one cycle between pulses.
+
 13. Errors
 ==========
 

@@ -351,6 +351,11 @@ file through ``hmb_fuse_if``, whose signals are listed below.
      - out
      - FUSE_STATUS.BAD. Cleared when a sense starts, incremented per bad record.
 
+``next_rec`` and ``bad_recs`` are ``FUSE_CNT_W`` = 11 bits wide, so they can
+hold ``FUSE_RECORDS`` itself (a full array of 1,024 records). ``hmb_fuse``
+stops elaboration with an error for a build whose ``FUSE_RECORDS`` does not
+fit, and the build generator refuses such a table.
+
 3.3 Sense
 ---------
 
@@ -419,6 +424,18 @@ value of an epoch bit, which flips on a capture, and their data is dropped.
 After the captured word is done the walk reads again from the next collar.
 Words without work cost one cycle each, so FUSE_PROG with nothing to program
 ends about ``NUM_COLLARS + 8`` cycles after it starts.
+
+The read of collar ``k`` is granted ``k + 2`` cycles after ``prog_start``,
+because no other port requests the file during the command. Its word returns
+two cycles later and is captured, the spare is picked in the next cycle and
+the set-up cycle follows, so the first pulse rises ``k + 7`` cycles after
+``prog_start`` when ``k`` is the first collar with work. ``prog_start`` is
+high in the cycle after the CMD write completes, or up to four cycles later
+when the register file holds the command. The worst case, work only in
+collar ``NUM_COLLARS - 1``, gives the bound of ``NC + 11`` cycles from the
+CMD write to the first pulse in the specification. On the sweep build the
+first pulse for collar 0x93 rises 155 cycles after the CMD write
+(``test_fuse_cut``, ``make test-load``).
 
 For each spare of the captured word, lowest field first, the record is built
 and programmed at NEXT. The record is registered without its check bits, and
