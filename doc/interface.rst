@@ -401,7 +401,7 @@ The register map is given in the table below.
      - FUSE_STATUS
      - RO
      - 0
-     - [9:0] NEXT: first blank record, [25:16] BAD: records ignored at the last sense.
+     - [10:0] NEXT: first blank record, [26:16] BAD: records ignored at the last sense.
 
 Memories beyond ``NC`` read as zero in ENABLE and MEM_STATUS, and their enable
 bits cannot be set. The FLOG registers read as zero and FLOG_CTRL and FLOG_PTR
@@ -1027,7 +1027,7 @@ loads the chains. BUSY is held and commands are refused until the load ends.
 12.1 Record format
 ------------------
 
-The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in the test and pnr builds, 1,024 in the load and full builds).
+The fuse array holds ``FUSE_RECORDS`` records of 32 bits (256 in the test and pnr builds, 1,024 in the load, sweep and full builds).
 The image is append-only. Each record names one spare, as shown below.
 
 .. list-table:: Fuse record (32 bits)
@@ -1127,6 +1127,15 @@ is marked fused only after its record has verified. FUSE_PROG with nothing to
 program reads the file once, one word per cycle, and ends without a pulse.
 The fused flags are the only change to the repair register file, and no chain
 load follows.
+
+The file is read from collar 0 at one word per cycle, and no other requester
+meets the walk because RRF_CMD is refused while BUSY is set. The first pulse
+therefore waits at most for the walk to reach collar ``NC - 1``. With ``t0``
+the cycle in which the CMD write completes (6.5), the first ``efuse_prog`` of
+a FUSE_PROG that has a spare to program rises no later than cycle
+``t0 + NC + 11``, which is ``t0 + 267`` in the 256-collar builds. The bound
+includes a command held behind a microcode write (5.1). Within one record,
+``efuse_prog`` is low for exactly one cycle between pulses.
 
 13. Errors
 ==========
