@@ -110,3 +110,8 @@ The findings and their status are listed in the table below.
      - Medium
      - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
      - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
+   * - R-19
+     - On initial-state seeds 103 and 106 the address generator's ``a_window_max`` fired on the clock edge before ``rst_n`` was first driven low, because every bound checker ran from the first edge on the simulator's random state. The agen reset clears the window count (``window_q``), so the design was not at fault.
+     - Low
+     - Every bound checker that sees a reset holds its properties off until its first reset, with a flag that an initial block clears. The ``tck`` side of the TAP crossing checker starts at the first ``tck`` reset or Test-Logic-Reset. The RAM wrapper checker ``hmb_ram_sva`` sees no reset, because the wrappers have none, and still runs from the first edge.
+     - ``test_random.py::test_power_on_initial_state`` (initial-state seeds 1, 103 and 106) and ``make lint-sva``.

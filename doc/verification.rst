@@ -655,8 +655,8 @@ inside it. The first must be refused with ERROR.CMD and leave the word
 unchanged (interface specification 11.1), and the second must be stored.
 
 ``test_power_on_initial_state`` runs a reset and power-on with the random
-initial state from seeds 1, 103 and 106, with every checker running from the
-first clock edge. ``test_tap_first_access`` runs one REG_ACCESS write of
+initial state from seeds 1, 103 and 106, with every checker running from its
+first reset. ``test_tap_first_access`` runs one REG_ACCESS write of
 ENABLE after
 power-on, with the simulator's random initial state from seeds 1, 101, 102
 and 108 (the soak seeds whose first TAP access hung, and two that passed).

@@ -14,9 +14,6 @@ KNOWN_FAILURES = {
     "every_read_fails": (
         "with eight memories started together and every read failing, one "
         "memory's March C overhead is 18 cycles, over the 16 of interface 6.5"),
-    "power_on_initial_state": (
-        "on two random initial states a bound checker fires on the clock edge "
-        "that the simulator evaluates before the testbench drives rst_n low"),
     "tap_first_access": (
         "on two random initial states the first REG_ACCESS write after power-on "
         "never shows READY"),

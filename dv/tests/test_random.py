@@ -1019,7 +1019,7 @@ async def rrf_write_beyond_memory(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def power_on_initial_state(dut):
     """Reset and power-on from the simulator's random initial state, with
-    every checker running from the first clock edge."""
+    every checker running from its first reset."""
     env = Env(dut)
     await env.start()
     await env.power_on()
@@ -1081,7 +1081,6 @@ def initial_state_runs(testcase, seeds):
     return failures
 
 
-@known_issues.xfail("power_on_initial_state")
 def test_power_on_initial_state():
     """power_on_initial_state on several random initial states."""
     failures = initial_state_runs("power_on_initial_state", STATE_SEEDS)

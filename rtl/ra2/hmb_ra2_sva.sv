@@ -36,6 +36,12 @@ module hmb_ra2_sva
     input rrf_word_t                rrf_rdata
 );
 
+  // The checks wait for the first reset. An initial block gives the flag its
+  // start value, because a random power-up 1 would enable them before it.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= reset_seen | ~rst_n;
+
   // ===========================================================================
   // Reference state
   // ===========================================================================
@@ -108,39 +114,39 @@ module hmb_ra2_sva
   // State hand-over
   // ===========================================================================
   a_take_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(take));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(take));
 
   a_take_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (take & ~request) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (take & ~request) == '0);
 
   a_take_copies :
-  assert property (@(posedge clk) disable iff (!rst_n) (take != '0) == take_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (take != '0) == take_en);
 
   a_take_started :
-  assert property (@(posedge clk) disable iff (!rst_n) (take & ~slot_started) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (take & ~slot_started) == '0);
 
   a_release_final :
-  assert property (@(posedge clk) disable iff (!rst_n) released == (take & state_final));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) released == (take & state_final));
 
   a_spares_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     take_en |-> (state_rows_left <= SPARE_CNT_W'(SPARE_ROWS)) &&
                 (state_cols_left <= SPARE_CNT_W'(SPARE_COLS)));
 
   a_state_mem :
-  assert property (@(posedge clk) disable iff (!rst_n) (take != '0) |-> (state_mem == take_mem));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (take != '0) |-> (state_mem == take_mem));
 
   // ===========================================================================
   // Report
   // ===========================================================================
   a_report_after_release :
-  assert property (@(posedge clk) disable iff (!rst_n) report_valid |-> released_mem[report_mem]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) report_valid |-> released_mem[report_mem]);
 
   // ===========================================================================
   // Repair register file
   // ===========================================================================
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rrf_req && !rrf_gnt |=> rrf_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rrf_req && !rrf_gnt |=> rrf_req && $stable(
       rrf_we
   ) && $stable(
       rrf_addr
@@ -149,21 +155,21 @@ module hmb_ra2_sva
   )));
 
   a_write_repair_mode :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rrf_req && rrf_we |-> (mem_mode[rrf_addr] == MODE_REPAIR) ||
                           (mem_mode[rrf_addr] == MODE_RETEST));
 
   a_write_after_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
     rrf_req && rrf_we |-> read_seen && (read_addr == rrf_addr));
 
   for (genvar i = 0; i < SPARE_ROWS; i++) begin : g_row
     a_keep_valid_row :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rrf_req && rrf_we && read_word.row[i].valid |-> rrf_wdata.row[i] == read_word.row[i]);
 
     a_new_row_fresh :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rrf_req && rrf_we && !read_word.row[i].valid && rrf_wdata.row[i].valid |->
         rrf_wdata.row[i].fresh && !rrf_wdata.row[i].fused &&
         (SPARE_CNT_W'(i) < write_rows));
@@ -171,11 +177,11 @@ module hmb_ra2_sva
 
   for (genvar i = 0; i < SPARE_COLS; i++) begin : g_col
     a_keep_valid_col :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rrf_req && rrf_we && read_word.col[i].valid |-> rrf_wdata.col[i] == read_word.col[i]);
 
     a_new_col_fresh :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rrf_req && rrf_we && !read_word.col[i].valid && rrf_wdata.col[i].valid |->
         rrf_wdata.col[i].fresh && !rrf_wdata.col[i].fused &&
         (SPARE_CNT_W'(i) < write_cols));

@@ -28,7 +28,13 @@ module hmb_rrf_sva
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  // The checks wait for the first reset. An initial block gives the flag its
+  // start value, because a random power-up 1 would enable them before it.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) reset_seen <= reset_seen | ~rst_n;
+
+  default disable iff (!rst_n || !reset_seen);
 
   // ===========================================================================
   // Arbiter
