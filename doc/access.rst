@@ -348,12 +348,37 @@ the acknowledge. When the acknowledge is already up, it falls as in step 5.
 The next access can start as soon as the acknowledge is seen low, and the
 ``clk`` side takes it as a new request because it has seen the request low.
 
-After a ``clk`` reset the ``clk`` side takes a request only after it has seen
-it low. The request synchronizer reads low while ``rst_n`` is low, so its
-output is used only from the second cycle after reset, when it shows the real
-request again. A request raised before or during a ``clk`` reset therefore
-stays pending until Test-Logic-Reset or ``trst_n`` drops it, and one raised
-after the reset is served.
+The request synchronizer reads low while ``rst_n`` is low, so after a ``clk``
+reset its output is used only from the second cycle after reset, when it
+shows the real request again (``settle_q``). A request that is high in that
+cycle was raised before or during the reset, and its access may already have
+run. The ``clk`` side refuses it. The refusal takes the place of steps 2 and
+3 of the handshake. The answer flops are loaded with read data zero and the
+error flag, and the acknowledge rises in the same cycle, with no register bus
+request. The ``tck`` side completes the access as in steps 4 to 6, with
+READY and ERROR set. The ``clk`` side arms (``armed_q``) once it sees the
+request low, and from then on it accepts every request.
+
+A ``clk`` reset drops an acknowledge that may still be on its way through
+the ``tck`` synchronizer. If the ``tck`` side sees it, it completes the
+access with the real answer and drops the request, while the ``clk`` side
+can already have sampled the request high after the reset and refuses it.
+That refusal is a short acknowledge pulse, because the request is seen low
+two cycles later. It reaches a new request only when the new request rises
+on the very next ``tck`` edge, which Update-DR with START allows when the
+acknowledge was seen on the edge into Update-DR. The new access then
+completes with ERROR and is not performed (interface specification 16.2).
+No request reaches the register file twice, because a request that is seen
+high after the reset is only refused.
+
+A request on the ``tck`` side can therefore wait only for a handshake in
+progress. The ``clk`` side either accepts or refuses every request that it
+sees while idle, and the ``tck`` side drops its request on every acknowledge
+it sees. Without ``trst_n`` the ``tck`` flops start in any state, including a
+request flop at 1. Five ``tck`` cycles with ``tms`` high reach
+Test-Logic-Reset, which clears the request and the result, and the
+acknowledge synchronizer follows ``ack_clk_q`` after two more edges. The
+first access after Test-Logic-Reset is then served normally.
 
 A cancelled request stays low for at least five ``tck`` cycles, because no
 path through the controller leads from Test-Logic-Reset to Update-DR faster.
@@ -364,7 +389,13 @@ The ``clk`` side sees that low for any ``clk`` faster than ``tck``.
 
 The bound checkers ``hmb_access_sva`` (on ``hmb_apb``), ``hmb_csr_sva`` (on
 ``hmb_csr``) and ``hmb_tap_cdc_sva`` (on ``hmb_tap_cdc``) are compiled with
-``rtl/hmb_sva.f`` in simulation. They check the properties listed below.
+``rtl/hmb_sva.f`` in simulation. Like every bound checker that sees a reset,
+each holds its properties off until its first reset has been applied, because
+before it the simulator's random initial state is checked instead of the
+design. The flag that records the reset is cleared by an initial block,
+which only simulation runs. The ``tck`` side properties of
+``hmb_tap_cdc_sva`` start at the first ``tck`` reset or Test-Logic-Reset. The
+checkers check the properties listed below.
 
 .. list-table:: Checked properties
    :header-rows: 1
@@ -388,8 +419,10 @@ The bound checkers ``hmb_access_sva`` (on ``hmb_apb``), ``hmb_csr_sva`` (on
    * - ``hmb_tap_cdc_sva``
      - Request and its fields held until the acknowledge is seen or a cancel, no new request while the acknowledge is seen high, request dropped after the acknowledge.
    * - ``hmb_tap_cdc_sva``
-     - Acknowledge raised only while the request is seen, held while it is seen and dropped after it falls, answer stable while the acknowledge is up, a request taken only once armed.
+     - Acknowledge raised only while the request is seen, held while it is seen and dropped after it falls, answer stable while the acknowledge is up, a request accepted only once armed.
    * - ``hmb_tap_cdc_sva``
-     - The acknowledge flop equals the acknowledge value of the transfer state (``a_ack_flop``). Each request, one high phase of the synchronized request, is accepted at most once (``a_accept_once``), and only an accepted request is acknowledged (``a_ack_accepted``).
+     - A request is refused only when it is high in the first settled cycle after a ``clk`` reset, before the ``clk`` side has armed (``a_refuse_unarmed``), and the refusal raises the acknowledge with read data zero and the error flag (``a_refuse_answer``). The ``clk`` side stays armed until its next reset (``a_armed_sticky``). A request seen while idle is accepted or refused in that cycle (``a_req_taken``).
+   * - ``hmb_tap_cdc_sva``
+     - The acknowledge flop equals the acknowledge value of the transfer state (``a_ack_flop``). Each request, one high phase of the synchronized request, is accepted or refused at most once (``a_accept_once``), and only a request so taken is acknowledged (``a_ack_taken``).
    * - ``hmb_tap_cdc_sva``
      - TAP register bus request held until ``ack`` with its fields, dropped after ``ack``, no bus request while the acknowledge is up.

@@ -110,6 +110,11 @@ The findings and their status are listed in the table below.
      - Medium
      - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
      - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
+   * - R-18
+     - With ``trst_n`` held high, or not seen by the TAP at power-on, the TAP request flop could start at 1. After its reset the ``clk`` side waited to see the request low before it took any request, and the TAP side waited for an acknowledge, so the first REG_ACCESS write never showed READY until Test-Logic-Reset. An access pending over a ``clk`` reset waited in the same way. On initial-state seeds 102 and 108 the input ``trst_n`` also started low in the simulator, so its power-on assertion was no edge and the whole TAP, its controller included, kept its random state.
+     - High
+     - A request that is still high in the first settled cycle after a ``clk`` reset is refused. The ``clk`` side acknowledges it with ERROR and read data zero, without a register access, and arms once it has seen the request low. Test-Logic-Reset clears a pending request on the TAP side. ``a_refuse_unarmed``, ``a_refuse_answer`` and ``a_req_taken`` check it in simulation. The testbench drives ``trst_n`` high for one step before its power-on assertion.
+     - ``test_random.py::test_tap_first_access`` (initial-state seeds 1, 101, 102 and 108), ``test_tap[tap_power_on_request_high]`` (``trst_n`` high throughout, request flop set to 1), ``test_tap[tap_resets]`` (``rst_n`` alone with an access in flight) and ``make formal-tap_cdc-prove formal-tap_cdc-cover``.
    * - R-19
      - On initial-state seeds 103 and 106 the address generator's ``a_window_max`` fired on the clock edge before ``rst_n`` was first driven low, because every bound checker ran from the first edge on the simulator's random state. The agen reset clears the window count (``window_q``), so the design was not at fault.
      - Low

@@ -218,14 +218,22 @@ A ``clk`` reset alone clears the controller, every collar's repair register and
 ``rst_n`` is low, ``pready`` is low, so no APB transfer completes, and every
 ``func_busy`` is high. The first APB access after reset is served normally.
 
-The TAP is reset by ``trst_n`` and by the Test-Logic-Reset state. Either one
+The TAP is reset by ``trst_n`` and by the Test-Logic-Reset state, which five
+rising edges of ``tck`` with ``tms`` high reach from any state. Either one
 returns the TAP to Test-Logic-Reset and cancels a TAP access that is still
 pending. If the ``clk`` side has already accepted that access, it finishes it
-and discards the answer, so a cancelled write can still take effect. A ``clk``
-reset alone leaves a pending TAP access pending (16.2). After a reset of
-either domain the ``clk`` side ignores a TAP request until it has seen the
-request low. A request raised before or during a ``clk`` reset is therefore
-never served, and one raised after the reset has ended is served normally.
+and discards the answer, so a cancelled write can still take effect.
+
+A TAP request that is already high at the first rising edge of ``clk`` with
+``rst_n`` high was raised before or during the ``clk`` reset. It is never
+served. The ``clk`` side answers it with ERROR and without a register access,
+so the access completes on the TAP side with READY and ERROR set, and the next
+access is served normally (16.2). A request raised after that edge is served
+normally. One that rises close to the edge passes through a synchronizer and
+can be taken either way. From any initial state, ``rst_n`` together with
+either ``trst_n`` or Test-Logic-Reset brings the TAP and its crossing to idle.
+Every request that the ``clk`` side sees is answered, by an access or by this
+refusal, so neither side of the crossing waits on the other indefinitely.
 
 4. Registers
 ============
@@ -1264,7 +1272,7 @@ Test-Logic-Reset and ``trst_n`` clear the result to zero.
      - read data of the last completed access (zero for a write)
    * - 43:32
      - byte address
-     - bit 32 READY: no access pending, bit 33 ERROR: the last access was refused as PSLVERR would be, bits 43:34 zero
+     - bit 32 READY: no access pending, bit 33 ERROR: the last access was refused as PSLVERR would be, or because it was pending over a ``clk`` reset (section 3), bits 43:34 zero
    * - 44
      - write
      - 0
@@ -1284,7 +1292,14 @@ the one that leaves Update-DR, or later. A scan that stays in Run-Test/Idle
 for four ``tck`` cycles before the next Capture-DR therefore captures READY.
 Wait states of the register file (4.1) add to this time.
 
-A ``clk`` reset during an access leaves it pending, so READY stays low until
-Test-Logic-Reset or ``trst_n`` cancels it. A ``tck`` reset cancels the access
+An access that is pending while ``rst_n`` is low stays pending, and READY is
+low, until the ``clk`` side leaves reset. It then completes with READY and
+ERROR set and read data zero, without a register access. A write that the
+``clk`` side had accepted before the reset may have taken effect. When
+``rst_n`` falls less than two ``tck`` cycles before the TAP sees the
+acknowledge of an access, and that acknowledge is seen on the rising edge of
+``tck`` that enters Update-DR of a scan with START, the access started by this
+Update-DR can receive the refusal meant for the earlier one. It then completes
+with ERROR and without a register access. A ``tck`` reset cancels the access
 on the TAP side, and the ``clk`` side finishes it if it has already accepted
 it and discards the answer.

@@ -16,8 +16,10 @@ memory and exhaustive repair analysis), never from the design.
 Every build is compiled with assertions on (``--assert``) and with the
 assertion checkers of ``rtl/hmb_sva.f``. Simulation starts from a random
 initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) on a fixed
-seed. Each cocotb test carries a simulation-time limit, which acts as a cycle
-watchdog.
+seed. The input ``trst_n`` is driven high for one step before its power-on
+assertion, because the simulator triggers an asynchronous reset only on an
+edge, and an input that starts low at random would never reset the TAP. Each
+cocotb test carries a simulation-time limit, which acts as a cycle watchdog.
 
 The builds used are listed below.
 
@@ -378,7 +380,9 @@ monitor of the TAP controller, and are listed below.
    * - ``tap_contention``
      - APB and TAP writes to one register and to CMD close together. Each access completes and APB goes first in a shared cycle.
    * - ``tap_resets``
-     - ``trst_n`` in Shift-DR, ``trst_n`` and ``rst_n`` each alone with an access in flight, and accesses right after each reset.
+     - ``trst_n`` in Shift-DR, ``trst_n`` and ``rst_n`` each alone with an access in flight, and accesses right after each reset. The access in flight over ``rst_n`` stays pending while ``rst_n`` is low, then completes with READY and ERROR and is not served.
+   * - ``tap_power_on_request_high``
+     - Power-on with ``trst_n`` high throughout and the TAP request flop set to 1. Test-Logic-Reset alone clears it, and the first read (ID) and a write after it complete with the right data.
    * - ``tap_reset_mid_march``
      - ``trst_n`` alone while a March C runs on two memories (one of 1K words) and APB reads go on, then a TAP read of STATUS in the first scan after it. The APB reads, the port OPs, the memory status and ERROR are untouched.
    * - ``tap_absent``
@@ -1192,12 +1196,16 @@ run in every Verilator test. The proofs are listed below.
    * - ``tap_cdc:prove``
      - ``hmb_tap_cdc``
      - Four-phase order of the crossing, each request accepted at most once
-       and answered once with its own address and data, and the answer
-       returned to the TAP unchanged.
+       and answered once with its own address and data, or refused without
+       an access when it was raised before the ``clk`` side armed, no request
+       left waiting by an idle ``clk`` side, and the answer returned to the
+       TAP unchanged. The ``clk`` reset can end after the TAP has raised a
+       request.
      - PDR (unbounded)
    * - ``tap_cdc:cover``
      - ``hmb_tap_cdc``
-     - A completed read and a cancel in flight are reached.
+     - A completed read, a cancel in flight and a completed refusal are
+       reached.
      - cover, depth 60
    * - ``flog``
      - ``hmb_flog``
@@ -1209,9 +1217,9 @@ run in every Verilator test. The proofs are listed below.
 The SVA counterparts are ``a_follow_onehot`` and ``a_op_from_owner``
 (``hmb_tbus_sva``), ``a_grant_onehot``, ``a_clear_grant_fuse_only`` and
 ``a_csr_wait_bound`` (``hmb_rrf_sva``), ``a_count_plus_dropped``
-(``hmb_flog_sva``), and the four-phase assertions of ``hmb_tap_cdc_sva``.
-That a crossing request is accepted only once is proved but not yet asserted
-in simulation.
+(``hmb_flog_sva``), and the four-phase, ``a_accept_once``,
+``a_refuse_unarmed``, ``a_armed_sticky`` and ``a_req_taken`` assertions of
+``hmb_tap_cdc_sva``.
 
 The target fails unless every run ends in PASS. A failed, unknown or
 timed-out run, or one that did not start, fails it. The status of each run

@@ -8,9 +8,10 @@ module hmb_tap_cdc_formal
 (
     (* gclk *) input logic global_clk,
 
-    // clock enables
+    // clock enables and the end of the clk reset
     input logic tck_en,
     input logic clk_en,
+    input logic clk_reset_hold,
 
     // tck side
     input logic              cancel,
@@ -56,8 +57,16 @@ module hmb_tap_cdc_formal
     end
   end
 
-  // both resets held over the first rising edges of both clocks
-  assign rst_n     = (clk_rises >= 2'(RESET_EDGES)) && (tck_rises >= 2'(RESET_EDGES));
+  // Both resets are held over the first rising edges of both clocks. The clk
+  // reset can last longer, until clk_reset_hold first falls, so that the TAP
+  // can raise a request before the clk side leaves its reset.
+  logic clk_held_q = 1'b1;
+
+  always_ff @(posedge global_clk) begin
+    clk_held_q <= clk_held_q && clk_reset_hold;
+  end
+
+  assign rst_n = (clk_rises >= 2'(RESET_EDGES)) && (tck_rises >= 2'(RESET_EDGES)) && !clk_held_q;
   assign tap_rst_n = (tck_rises != '0);
 
   // ===========================================================================
@@ -144,17 +153,21 @@ module hmb_tap_cdc_formal
   logic cancel_event;
   logic done_event;
   logic accept_event;
+  logic refuse_event;
   logic answer_event;
 
   assign start_event  = tck_live && start;
   assign cancel_event = tck_live && cancel;
   assign done_event   = tck_live && !cancel && !start && u_cdc.done_tck;
   assign accept_event = clk_live && u_cdc.accept;
+  assign refuse_event = clk_live && u_cdc.refuse;
   assign answer_event = clk_live && regs.req && ack;
 
   logic              live_q = 1'b0;
   logic              own_access_q = 1'b0;
   logic              result_valid_q = 1'b0;
+  logic              refused_q = 1'b0;
+  logic              after_arm_q = 1'b0;
   logic [       1:0] accepts_q = '0;
   logic [       1:0] answers_q = '0;
   logic              write_q;
@@ -167,6 +180,8 @@ module hmb_tap_cdc_formal
     if (start_event) begin
       live_q         <= 1'b1;
       result_valid_q <= 1'b0;
+      refused_q      <= 1'b0;
+      after_arm_q    <= u_cdc.armed_q;
       accepts_q      <= '0;
       answers_q      <= '0;
       write_q        <= start_write;
@@ -175,19 +190,29 @@ module hmb_tap_cdc_formal
     end else if (cancel_event) begin
       live_q         <= 1'b0;
       result_valid_q <= 1'b0;
+      refused_q      <= 1'b0;
+      accepts_q      <= '0;
+      answers_q      <= '0;
     end else if (done_event) begin
       live_q         <= 1'b0;
       result_valid_q <= 1'b1;
     end
 
-    // an access in flight at a start or cancel belongs to no live request
+    // An access or refusal in flight at a start or cancel belongs to no live
+    // request. A refusal answers the live request without an access.
     if (start_event || cancel_event) begin
       own_access_q <= 1'b0;
-    end else if (accept_event) begin
+    end else if (accept_event || refuse_event) begin
       own_access_q <= live_q;
     end
 
-    if (accept_event && live_q && accepts_q != '1) begin
+    if (refuse_event && live_q && !start_event && !cancel_event) begin
+      refused_q      <= 1'b1;
+      answer_rdata_q <= '0;
+      answer_err_q   <= 1'b1;
+    end
+
+    if (accept_event && live_q && !cancel_event && accepts_q != '1) begin
       accepts_q <= accepts_q + 1'b1;
     end
 
@@ -231,7 +256,9 @@ module hmb_tap_cdc_formal
 
       // each request answered once, by its own access
       p_one_access : assert (accepts_q <= 2'd1);
-      p_done_answered : assert (!(done_event && !(accepts_q == 2'd1 && answers_q == 2'd1)));
+      p_refused_no_access : assert (!(refused_q && accepts_q != 2'd0));
+      p_done_answered :
+      assert (!(done_event && !(refused_q || (accepts_q == 2'd1 && answers_q == 2'd1))));
       p_done_live : assert (!(done_event && !live_q));
       p_access_fields :
       assert (!(regs.req && own_access_q && !(regs.write == write_q
@@ -244,16 +271,25 @@ module hmb_tap_cdc_formal
       p_live_is_request : assert (live_q == req_now);
       p_result_idle : assert (!(result_valid_q && live_q));
       p_answers_below_accepts : assert (answers_q <= accepts_q);
-      p_own_accepted : assert (!(own_access_q && u_cdc.state_q != 2'd0 && accepts_q != 2'd1));
+      p_own_accepted :
+      assert (!(own_access_q && u_cdc.state_q != 2'd0 && !refused_q && accepts_q != 2'd1));
       p_own_bus_open : assert (!(own_access_q && u_cdc.state_q == 2'd1 && answers_q != 2'd0));
       p_own_ack_answered :
-      assert (!(own_access_q && ack_now && !(answers_q == 2'd1
+      assert (!(own_access_q && ack_now && !((refused_q || answers_q == 2'd1)
           && answer_rdata_q == u_cdc.answer_rdata_q && answer_err_q == u_cdc.answer_err_q)));
       p_live_ack_own :
       assert (!(live_q && (ack_now || u_cdc.u_ack_sync.meta || u_cdc.ack_tck)
           && !(own_access_q && ack_now)));
       p_stale_dropped :
       assert (!(live_q && !own_access_q && u_cdc.state_q == 2'd1 && !u_cdc.dropped_q));
+
+      // only a request raised before the clk side armed is refused, and no
+      // request seen in idle waits
+      p_refuse_early : assert (!(refuse_event && live_q && after_arm_q));
+      p_armed_sticky : assert (!(after_arm_q && !u_cdc.armed_q));
+      p_req_taken :
+      assert (!(clk_live && u_cdc.state_q == 2'd0 && u_cdc.settled && u_cdc.req_clk
+          && !(u_cdc.accept || u_cdc.refuse)));
     end
   end
 
@@ -261,6 +297,7 @@ module hmb_tap_cdc_formal
   always_comb begin
     c_done : cover (done_event && !write_q);
     c_cancel_in_flight : cover (cancel_event && u_cdc.state_q != 2'd0);
+    c_refused_done : cover (done_event && refused_q);
   end
 
 endmodule

@@ -10,7 +10,7 @@ from xml.etree import ElementTree
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
 from cocotbext.apb import ApbBus, ApbMaster
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
@@ -220,9 +220,15 @@ class Env:
                      "efuse_preload_stuck", "efuse_peek_addr"):
             getattr(dut, name).value = 0
         dut.pstrb.value = 0xF
-        dut.trst_n.value = 0
         dut.fault_clear.value = 1
         dut.rst_n.value = 0
+
+        # trst_n is driven high for one step before it falls, so that the
+        # simulator sees the power-on TAP reset as an edge whatever its
+        # random initial value
+        dut.trst_n.value = 1
+        await Timer(1, unit="ps")
+        dut.trst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLK_NS, unit="ns").start())
         cocotb.start_soon(self._count())
         cocotb.start_soon(self._monitor())

@@ -14,9 +14,6 @@ KNOWN_FAILURES = {
     "every_read_fails": (
         "with eight memories started together and every read failing, one "
         "memory's March C overhead is 18 cycles, over the 16 of interface 6.5"),
-    "tap_first_access": (
-        "on two random initial states the first REG_ACCESS write after power-on "
-        "never shows READY"),
     "fuse_cut_early_pulses": FUSE_CUT,
     "fuse_cut_late_pulses": FUSE_CUT,
 }

@@ -66,6 +66,36 @@ def reg_word(addr=0, data=0, write=False, start=False):
     return (data & MASK32) | (addr & 0xFFF) << 32 | int(write) << 44 | int(start) << 45
 
 
+class _HighPin:
+    """A pin handle on which every write drives 1."""
+
+    def __init__(self, handle):
+        self._handle = handle
+
+    @property
+    def value(self):
+        return self._handle.value
+
+    @value.setter
+    def value(self, _):
+        self._handle.value = 1
+
+
+class TrstHeldHigh:
+    """The testbench top with trst_n held high, so that Env.start powers on
+    without the TAP reset. Every other name is the top's own."""
+
+    def __init__(self, dut):
+        self._dut = dut
+        self.trst_n = _HighPin(dut.trst_n)
+
+    def __getattr__(self, name):
+        return getattr(self._dut, name)
+
+    def __dir__(self):
+        return dir(self._dut)
+
+
 class Tap:
     """cocotbext-jtag driver for whole scans, plus single tck steps on the
     driver's gated clock for walks the driver cannot make (stops inside a
@@ -180,6 +210,17 @@ class Tap:
 
     async def to_reset(self):
         await self.walk([1] * 5)
+        self.resync()
+
+    async def reset_by_tms(self):
+        """Five tck cycles with tms high from an unknown controller state.
+        The monitor follows the controller only from Test-Logic-Reset on, so
+        what it saw before is dropped."""
+        await self.walk([1] * 5)
+        await Timer(self.period, unit="ns")
+        self.hold = 0
+        self.state = "TEST_LOGIC_RESET"
+        self.violations.clear()
         self.resync()
 
     async def to_idle(self):

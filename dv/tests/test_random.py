@@ -13,7 +13,6 @@ from cocotb.triggers import ClockCycles
 import diag_env
 import fuse_env
 import hmb_env
-import known_issues
 import scoreboard
 from fuse_env import FuseEnv, check_port_remap, expected_repair
 from scoreboard import prefix_errors
@@ -1087,7 +1086,6 @@ def test_power_on_initial_state():
     assert not failures, "\n".join(failures)
 
 
-@known_issues.xfail("tap_first_access")
 def test_tap_first_access():
     """tap_first_access on several random initial states."""
     failures = initial_state_runs("tap_first_access", TAP_SEEDS)

@@ -472,25 +472,28 @@ async def tap_resets(dut):
         failures.append("TAP read after trst_n")
     tap_env.cover_event("trst_access")
 
-    # rst_n alone with a TAP write in flight: left pending until Test-Logic-Reset
+    # rst_n alone with a TAP write in flight: pending while rst_n is low, so a
+    # second START is ignored, then refused with ERROR after the reset and
+    # never served
     await env.write(budget, 0x0AA)
     task = await tap_write_then(tap, env, budget, 0x0BB, 0)
     dut.rst_n.value = 0
     await task
-    await ClockCycles(dut.clk, 8)
+    during = [await tap.scan_reg(budget, 0x0CC, write=True, start=True), await tap.scan_reg()]
+    if any(c.ready for c in during):
+        failures.append("READY while rst_n is low with an access in flight: %r" % during)
     first = await release_reset(env, budget)
     if first != 0xFFF:
         failures.append("first read after rst_n: BUDGET %#x" % first)
     await env.power_on()
+    capture = await tap_result(tap)
+    if capture.raw != 1 << 32 | 1 << 33:
+        failures.append("access in flight over rst_n not refused: %r" % capture)
     if await env.read(budget) != 0xFFF:
         failures.append("TAP request served after rst_n: BUDGET %#x" % await env.read(budget))
-    captures = [await tap.scan_reg() for _ in range(3)]
-    if any(c.ready for c in captures):
-        failures.append("READY after rst_n with an access in flight: %r" % captures)
-    await tap.scan_reg(budget, 0x0CC, write=True, start=True)
-    await ClockCycles(dut.clk, 40)
-    if await env.read(budget) != 0xFFF:
-        failures.append("START taken while an access was pending")
+    await tap.write(budget, 0x0CC)
+    if await env.read(budget) != 0x0CC:
+        failures.append("TAP write after the refusal: BUDGET %#x" % await env.read(budget))
     await tap.to_reset()
     capture = await tap.scan_reg()
     if capture.raw != 1 << 32:
@@ -523,6 +526,42 @@ async def tap_resets(dut):
     assert not failures, "\n".join(failures + tap.violations)
     await final_checks(env, tap)
     hmb_env.export_coverage("tap_resets")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tap_power_on_request_high(dut):
+    """Power-on with trst_n high throughout and the TAP request flop set
+    high: Test-Logic-Reset alone clears the request, and the first accesses
+    after it complete with the right data."""
+    # Verilator's VPI does not apply a cocotb Force, so the flop is written
+    # once. Nothing else writes it while tck is stopped and trst_n is high.
+    request = dut.u_top.u_ctrl.g_tap.u_tap.u_cdc.req_tck_q
+    request.value = 1
+    env = Env(tap_env.TrstHeldHigh(dut))
+    await env.start()
+    await env.power_on()
+    failures = []
+    if int(request.value) != 1 or int(dut.trst_n.value) != 1:
+        failures.append("request %d trst_n %d before Test-Logic-Reset" % (
+            int(request.value), int(dut.trst_n.value)))
+
+    tap = await Tap(dut).start()
+    await tap.reset_by_tms()
+    capture = await tap.scan_reg()
+    if capture.raw != 1 << 32:
+        failures.append("capture after Test-Logic-Reset: %r" % capture)
+    got = await tap.read(REG["ID"])
+    if got != ID_VALUE:
+        failures.append("first TAP read: ID %#x, expected %#x" % (got, ID_VALUE))
+    await tap.write(REG["BUDGET"], 0x2C5)
+    if await env.read(REG["BUDGET"]) != 0x2C5:
+        failures.append("TAP write after Test-Logic-Reset: BUDGET %#x" %
+                        await env.read(REG["BUDGET"]))
+    if await tap.read(REG["BUDGET"]) != 0x2C5:
+        failures.append("TAP read of BUDGET after the write")
+    assert not failures, "\n".join(failures + tap.violations)
+    await final_checks(env, tap)
+    hmb_env.export_coverage("tap_power_on_request_high")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -663,6 +702,7 @@ TESTS = [
     "tap_fail_log",
     "tap_contention",
     "tap_resets",
+    "tap_power_on_request_high",
     "tap_reset_mid_march",
     "tap_rrf_cmd_beyond_memory",
 ]

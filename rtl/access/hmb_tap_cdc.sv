@@ -105,24 +105,29 @@ module hmb_tap_cdc
   // ===========================================================================
   // clk side transfer
   // ===========================================================================
-  // After a clk reset a request is taken only once it has been seen low, so
-  // a request raised before or during the reset stays pending. The request
-  // synchronizer reads low in reset, so its output counts only from the
-  // second cycle after reset, when it shows the real request again. A request
-  // that falls while its access runs was cancelled on the tck side, and its
-  // answer is dropped instead of acknowledged.
+  // The request synchronizer reads low in reset, so its output counts only
+  // from the second cycle after reset, when it shows the real request again.
+  // A request that is high then was raised before or during the reset, and its
+  // access may already have run. It is refused: acknowledged with an error and
+  // no bus access, so the tck side completes it and neither side waits on the
+  // other. A request that falls while its access runs was cancelled on the tck
+  // side, and its answer is dropped instead of acknowledged.
   localparam int unsigned SYNC_STAGES = 2;
 
   xfer_state_e                   state_q;
   logic        [SYNC_STAGES-1:0] settle_q;
+  logic                          settled;
   logic                          armed_q;
   logic                          dropped_q;
   logic                          accept;
+  logic                          refuse;
   logic                          bus_write_q;
   logic        [     REG_AW-1:0] bus_addr_q;
   logic        [     WORD_W-1:0] bus_wdata_q;
 
-  assign accept = (state_q == XFER_IDLE) & armed_q & req_clk;
+  assign settled = settle_q[SYNC_STAGES-1];
+  assign accept  = (state_q == XFER_IDLE) & armed_q & req_clk;
+  assign refuse  = (state_q == XFER_IDLE) & settled & ~armed_q & req_clk;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -133,12 +138,15 @@ module hmb_tap_cdc
       dropped_q <= 1'b0;
     end else begin
       settle_q <= {settle_q[SYNC_STAGES-2:0], 1'b1};
-      armed_q  <= armed_q | (settle_q[SYNC_STAGES-1] & ~req_clk);
+      armed_q  <= armed_q | (settled & ~req_clk);
       case (state_q)
         XFER_IDLE: begin
           dropped_q <= 1'b0;
           if (accept) begin
             state_q <= XFER_BUS;
+          end else if (refuse) begin
+            state_q   <= XFER_ACK;
+            ack_clk_q <= 1'b1;
           end
         end
         XFER_BUS: begin
@@ -174,7 +182,10 @@ module hmb_tap_cdc
   end
 
   always_ff @(posedge clk) begin
-    if (state_q == XFER_BUS && regs.ack) begin
+    if (refuse) begin
+      answer_rdata_q <= '0;
+      answer_err_q   <= 1'b1;
+    end else if (state_q == XFER_BUS && regs.ack) begin
       answer_rdata_q <= bus_write_q ? '0 : regs.rdata;
       answer_err_q   <= regs.err;
     end
