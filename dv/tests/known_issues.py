@@ -12,12 +12,6 @@ ENABLE_LAST = ("the first batch is prepared one memory per cycle after the ENABL
                "cycles of March C overhead, over the 16 of interface 6.5")
 
 KNOWN_FAILURES = {
-    "power_on_initial_state": (
-        "on two random initial states a bound checker fires on the clock edge "
-        "that the simulator evaluates before the testbench drives rst_n low"),
-    "tap_first_access": (
-        "on two random initial states the first REG_ACCESS write after power-on "
-        "never shows READY"),
     "worst_pairs_enable_last": ENABLE_LAST,
 }
 
