@@ -130,7 +130,7 @@ The findings and their status are listed in the table below.
      - High
      - A request that is still high in the first settled cycle after a ``clk`` reset is refused. The ``clk`` side acknowledges it with ERROR and read data zero, without a register access, and arms once it has seen the request low. Test-Logic-Reset clears a pending request on the TAP side. ``a_refuse_unarmed``, ``a_refuse_answer`` and ``a_req_taken`` check it in simulation. The testbench drives ``trst_n`` high for one step before its power-on assertion.
      - ``test_random.py::test_tap_first_access`` (initial-state seeds 1, 101, 102 and 108), ``test_tap[tap_power_on_request_high]`` (``trst_n`` high throughout, request flop set to 1), ``test_tap[tap_resets]`` (``rst_n`` alone with an access in flight) and ``make formal-tap_cdc-prove formal-tap_cdc-cover``.
-   * - R-19
+   * - R-22
      - On initial-state seeds 103 and 106 the address generator's ``a_window_max`` fired on the clock edge before ``rst_n`` was first driven low, because every bound checker ran from the first edge on the simulator's random state. The agen reset clears the window count (``window_q``), so the design was not at fault.
      - Low
      - Every bound checker that sees a reset holds its properties off until its first reset, with a flag that an initial block clears. The ``tck`` side of the TAP crossing checker starts at the first ``tck`` reset or Test-Logic-Reset. The RAM wrapper checker ``hmb_ram_sva`` sees no reset, because the wrappers have none, and still runs from the first edge.
