@@ -9,7 +9,7 @@ SYNTH_CORES  := 2
 # Synthesis runs with the option units enabled, whatever the top defaults.
 SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	WORK_HOME=$(CURDIR)/$(SYNTH_DIR) \
+	WORK_HOME=$(abspath $(SYNTH_DIR)) \
 	HMB_SYNTH=$* \
 	NUM_CORES=$(SYNTH_CORES)
 
@@ -30,12 +30,14 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 		$(SYNTH_FLOW) synth > $(SYNTH_OUT)/flow.log 2>&1 \
 		|| (tail -n 30 $(SYNTH_OUT)/flow.log; exit 1)
 	@echo "synth $*: timing"
-	@HMB_TIMING_REPORT=$(CURDIR)/$(SYNTH_OUT)/timing.txt $(SYNTH_FLOW) run \
+	@HMB_TIMING_REPORT=$(abspath $(SYNTH_OUT))/timing.txt \
+		/usr/bin/time -v -o $(SYNTH_OUT)/timing_time.txt $(SYNTH_FLOW) run \
 		RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hmb_timing \
 		> $(SYNTH_OUT)/timing.log 2>&1 \
 		|| (tail -n 30 $(SYNTH_OUT)/timing.log; exit 1)
 	@echo "synth $*: units"
-	@HMB_UNITS_REPORT=$(CURDIR)/$(SYNTH_OUT)/units.json TMPDIR=/tmp $(SYNTH_FLOW) run-yosys \
+	@HMB_UNITS_REPORT=$(abspath $(SYNTH_OUT))/units.json TMPDIR=/tmp \
+		/usr/bin/time -v -o $(SYNTH_OUT)/units_time.txt $(SYNTH_FLOW) run-yosys \
 		RUN_YOSYS_ARGS="-c $(CURDIR)/syn/units.tcl" > $(SYNTH_OUT)/units.log 2>&1 \
 		|| (tail -n 30 $(SYNTH_OUT)/units.log; exit 1)
 	@$(HOST_PY) syn/report.py --build $* \

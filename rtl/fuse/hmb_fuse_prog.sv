@@ -363,10 +363,15 @@ module hmb_fuse_prog
     end
     if ((state == VERIFY) && rvalid && matched) begin
       todo[sel] <= 1'b0;
-      if (sel[SEL_W-1]) begin
-        word.col[sel[SPARE_W-1:0]].fused <= 1'b1;
-      end else begin
-        word.row[sel[SPARE_W-1:0]].fused <= 1'b1;
+      for (int s = 0; s < SPARE_ROWS; s++) begin
+        if (!sel[SEL_W-1] && (sel[SPARE_W-1:0] == SPARE_W'(s))) begin
+          word.row[s].fused <= 1'b1;
+        end
+      end
+      for (int s = 0; s < SPARE_COLS; s++) begin
+        if (sel[SEL_W-1] && (sel[SPARE_W-1:0] == SPARE_W'(s))) begin
+          word.col[s].fused <= 1'b1;
+        end
       end
     end
   end

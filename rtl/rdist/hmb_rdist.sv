@@ -88,14 +88,16 @@ module hmb_rdist
   logic [   CHAIN_W-1:0]               port_chain;
   logic [ TAG_DEPTH-1:0][ CHAIN_W-1:0] tag_pipe;
 
-  // round robin, starting after the last chain served
+  // Round robin, starting after the last chain served. The chain index wraps
+  // in CHAIN_W bits and is kept unsigned, because a signed index above one
+  // reads as negative, past the array, and elaborates to x.
   always_comb begin
     pick_valid = 1'b0;
     pick       = '0;
     for (int offset = NUM_CHAINS; offset >= 1; offset--) begin
-      if (fetch_req[CHAIN_W'(int'(rotate)+offset)]) begin
+      if (fetch_req[rotate+CHAIN_W'(offset)]) begin
         pick_valid = 1'b1;
-        pick       = CHAIN_W'(int'(rotate) + offset);
+        pick       = rotate + CHAIN_W'(offset);
       end
     end
   end

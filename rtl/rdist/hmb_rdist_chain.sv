@@ -39,7 +39,13 @@ module hmb_rdist_chain
   localparam int unsigned HDR_IDX_W = $clog2(CHAIN_HDR_W);
   localparam int unsigned BUF_DEPTH = 2;
   localparam int unsigned FIELD_W = 4;
+  localparam int unsigned STREAM_W = 2 ** FIELD_W;
   localparam logic [CHAIN_HDR_W-1:0] HEADER = CHAIN_HEADER | CHAIN_HDR_W'(CHAIN);
+
+  // every bit position of a field must be in the stream
+  if (ROW_W + 1 > STREAM_W) begin : g_bad_field
+    $error("hmb_rdist_chain: a field of %0d bits exceeds the bit counter", ROW_W + 1);
+  end
 
   // ===========================================================================
   // Load state
@@ -155,6 +161,7 @@ module hmb_rdist_chain
   logic                        field_valid;
   logic      [      ROW_W-1:0] field_addr;
   logic      [            3:0] field_width;
+  logic      [   STREAM_W-1:0] field_stream;
   logic                        field_last_bit;
   logic                        field_next_row;
   logic                        field_next_col;
@@ -171,7 +178,8 @@ module hmb_rdist_chain
                                 : image_word.row[field_index].addr;
   assign field_width = field_col ? image_io_bits : image_row_bits;
   assign field_last_bit = (bit_pos == field_width);
-  assign image_bit = (bit_pos == '0) ? field_valid : field_addr[bit_pos-1'b1];
+  assign field_stream = STREAM_W'({field_addr, field_valid});
+  assign image_bit = field_stream[bit_pos];
 
   assign field_next_row = !field_col && ((SPARE_CNT_W'(field_index) + 1'b1) < image_rows);
   assign field_next_col = field_col ? ((SPARE_CNT_W'(field_index) + 1'b1) < image_cols)

@@ -34,6 +34,7 @@ module hmb_sched_pick
   localparam int unsigned BIT_IDX_W = (GROUP_BITS > 1) ? $clog2(GROUP_BITS) : 1;
   localparam int unsigned GROUP_IDX_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
   localparam int unsigned PAD_W = NUM_GROUPS * GROUP_BITS;
+  localparam int unsigned GROUP_SLOTS = 2 ** GROUP_IDX_W;
 
   // the memory index is the group and bit index side by side
   if (NUM_GROUPS > 1 && (GROUP_BITS & (GROUP_BITS - 1)) != 0) begin : g_bad_group
@@ -50,6 +51,13 @@ module hmb_sched_pick
   logic [NUM_GROUPS-1:0]                 group_any;
 
   assign mask_in = PAD_W'(load_mask);
+
+  // A group index past the last group reads an empty group, not x.
+  logic [GROUP_SLOTS-1:0][GROUP_BITS-1:0] mask_in_slots;
+  logic [GROUP_SLOTS-1:0][GROUP_BITS-1:0] mask_q_slots;
+
+  assign mask_in_slots = (GROUP_SLOTS * GROUP_BITS)'(mask_in);
+  assign mask_q_slots  = (GROUP_SLOTS * GROUP_BITS)'(mask_q);
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
@@ -114,7 +122,7 @@ module hmb_sched_pick
       .index(load_group)
   );
 
-  assign load_bits = load_found ? mask_in[load_group] : '0;
+  assign load_bits = load_found ? mask_in_slots[load_group] : '0;
   assign load_left = group_any & ~(NUM_GROUPS'(load_found) << load_group);
 
   hmb_sched_ffs #(
@@ -147,7 +155,7 @@ module hmb_sched_pick
     end else if (load) begin
       cur_bits <= load_bits;
     end else if (fetch) begin
-      cur_bits <= mask_q[fetch_group];
+      cur_bits <= mask_q_slots[fetch_group];
     end else if (step) begin
       cur_bits <= cur_rest;
     end

@@ -285,25 +285,29 @@ module hmb_seq_ctx
   end
 
   // queue update, a record taken from the head leaves before the walker pushes
+  logic [QUEUE_DEPTH-1:0] queue_valid_next;
+
+  always_comb begin
+    queue_valid_next = queue_valid_q;
+    if (take && queue_valid_q[0]) begin
+      queue_valid_next = {1'b0, queue_valid_q[QUEUE_DEPTH-1:1]};
+    end
+    if (walk_fire && walk_rec_valid && !take_bypass) begin
+      if (!queue_valid_next[0]) begin
+        queue_valid_next[0] = 1'b1;
+      end else begin
+        queue_valid_next[1] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_valid_q <= '0;
     end else if (start_now || issue_end) begin
       queue_valid_q <= '0;
     end else begin
-      logic [QUEUE_DEPTH-1:0] valid_next;
-      valid_next = queue_valid_q;
-      if (take && queue_valid_q[0]) begin
-        valid_next = {1'b0, queue_valid_q[QUEUE_DEPTH-1:1]};
-      end
-      if (walk_fire && walk_rec_valid && !take_bypass) begin
-        if (!valid_next[0]) begin
-          valid_next[0] = 1'b1;
-        end else begin
-          valid_next[1] = 1'b1;
-        end
-      end
-      queue_valid_q <= valid_next;
+      queue_valid_q <= queue_valid_next;
     end
   end
 
