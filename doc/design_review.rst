@@ -110,3 +110,8 @@ The findings and their status are listed in the table below.
      - Medium
      - Collars 0 to 20 of the load build carry one pair each, which covers all 21.
      - ``dv/tests/test_pairs.py::test_pairs[march_c_pairs]`` and ``test_pairs[attribution_pairs]``.
+   * - R-18
+     - The synthesized pnr netlist never finished power-on, because chains 2 and 3 of the repair distribution were never fetched. The round robin indexed its chain requests with a signed index, so chains 2 and 3 read as negative indices past the array. Synthesis took the resulting x as a free choice and removed their fetch logic. The chain streamer and the scheduler's mask walk (with a single group) read past their arrays in the same way.
+     - High
+     - Every index is unsigned and in range in every build, and ``make elab`` fails on any x constant that can reach a cell.
+     - ``make elab`` (every build, with and without ``HMB_RAM_MACROS``) and ``make gls`` on the netlist of ``make synth``.

@@ -138,39 +138,46 @@ module hmb_csr
   // Helpers
   // ===========================================================================
   function automatic reg_sel_e decode(input logic [INDEX_W-1:0] index);
+    reg_sel_e sel;
     case (index)
-      IDX_ID:          return SEL_ID;
-      IDX_CONFIG:      return SEL_CONFIG;
-      IDX_CMD:         return SEL_CMD;
-      IDX_CTRL:        return SEL_CTRL;
-      IDX_STATUS:      return SEL_STATUS;
-      IDX_ERROR:       return SEL_ERROR;
-      IDX_IRQ:         return SEL_IRQ;
-      IDX_BUDGET:      return SEL_BUDGET;
-      IDX_CNT_PASS:    return SEL_CNT_PASS;
-      IDX_CNT_FAIL:    return SEL_CNT_FAIL;
-      IDX_CNT_REPAIR:  return SEL_CNT_REPAIR;
-      IDX_CNT_IRREP:   return SEL_CNT_IRREP;
-      IDX_CNT_TAGERR:  return SEL_CNT_TAGERR;
-      IDX_RUN_CYCLES:  return SEL_RUN_CYCLES;
-      IDX_RRF_ADDR:    return SEL_RRF_ADDR;
-      IDX_RRF_CMD:     return SEL_RRF_CMD;
-      IDX_RRF_FLAGS:   return SEL_RRF_FLAGS;
-      IDX_FLOG_CTRL:   return SEL_FLOG_CTRL;
-      IDX_FLOG_STATUS: return SEL_FLOG_STATUS;
-      IDX_FLOG_PTR:    return SEL_FLOG_PTR;
-      IDX_FUSE_STATUS: return SEL_FUSE_STATUS;
+      IDX_ID:          sel = SEL_ID;
+      IDX_CONFIG:      sel = SEL_CONFIG;
+      IDX_CMD:         sel = SEL_CMD;
+      IDX_CTRL:        sel = SEL_CTRL;
+      IDX_STATUS:      sel = SEL_STATUS;
+      IDX_ERROR:       sel = SEL_ERROR;
+      IDX_IRQ:         sel = SEL_IRQ;
+      IDX_BUDGET:      sel = SEL_BUDGET;
+      IDX_CNT_PASS:    sel = SEL_CNT_PASS;
+      IDX_CNT_FAIL:    sel = SEL_CNT_FAIL;
+      IDX_CNT_REPAIR:  sel = SEL_CNT_REPAIR;
+      IDX_CNT_IRREP:   sel = SEL_CNT_IRREP;
+      IDX_CNT_TAGERR:  sel = SEL_CNT_TAGERR;
+      IDX_RUN_CYCLES:  sel = SEL_RUN_CYCLES;
+      IDX_RRF_ADDR:    sel = SEL_RRF_ADDR;
+      IDX_RRF_CMD:     sel = SEL_RRF_CMD;
+      IDX_RRF_FLAGS:   sel = SEL_RRF_FLAGS;
+      IDX_FLOG_CTRL:   sel = SEL_FLOG_CTRL;
+      IDX_FLOG_STATUS: sel = SEL_FLOG_STATUS;
+      IDX_FLOG_PTR:    sel = SEL_FLOG_PTR;
+      IDX_FUSE_STATUS: sel = SEL_FUSE_STATUS;
       default: begin
-        if (index[INDEX_W-1:3] == REG_ENABLE0[REG_AW-1:5]) return SEL_ENABLE;
-        if (index[INDEX_W-1:5] == REG_MEM_STATUS0[REG_AW-1:7]) return SEL_MEM_STATUS;
-        if (index[INDEX_W-1:5] == REG_UCODE0[REG_AW-1:7]) return SEL_UC;
-        if (index[INDEX_W-1:2] == REG_RRF_DATA0[REG_AW-1:4]) return SEL_RRF_DATA;
-        if (index[INDEX_W-1:3] == REG_FLOG_DATA0[REG_AW-1:5] && index <= IDX_FLOG_DATA_LAST) begin
-          return SEL_FLOG_DATA;
+        if (index[INDEX_W-1:3] == REG_ENABLE0[REG_AW-1:5]) begin
+          sel = SEL_ENABLE;
+        end else if (index[INDEX_W-1:5] == REG_MEM_STATUS0[REG_AW-1:7]) begin
+          sel = SEL_MEM_STATUS;
+        end else if (index[INDEX_W-1:5] == REG_UCODE0[REG_AW-1:7]) begin
+          sel = SEL_UC;
+        end else if (index[INDEX_W-1:2] == REG_RRF_DATA0[REG_AW-1:4]) begin
+          sel = SEL_RRF_DATA;
+        end else if (index[INDEX_W-1:3] == REG_FLOG_DATA0[REG_AW-1:5] && index <= IDX_FLOG_DATA_LAST) begin
+          sel = SEL_FLOG_DATA;
+        end else begin
+          sel = SEL_NONE;
         end
-        return SEL_NONE;
       end
     endcase
+    return sel;
   endfunction
 
   function automatic logic [WORD_W-1:0] strobe_mask(input logic [STRB_W-1:0] strb);
