@@ -161,3 +161,76 @@ The exceptions are listed below. They apply only where both clocks exist.
 
 No clock group is declared, so a crossing that bypasses the handshake is
 still timed and shows up as a failing path.
+
+4. Synthesis
+============
+
+``make synth`` runs the synthesis step of the OpenROAD flow on the pnr and
+full builds (``make synth-pnr`` and ``make synth-full`` for one build) with
+``syn/config.mk``. The fail log, the fuse controller and the TAP are enabled,
+and ``HMB_RAM_MACROS`` places the arrays of 2,048 bits or more in the
+platform's register file macros. The design is read by ``read_slang``, and
+``syn/canonicalize.tcl`` then leaves one module per unit and per collar
+variant, each kept through mapping. The netlist is timed before placement at
+the slow corner (``syn/timing.tcl``), the per-unit figures are taken from the
+same netlist (``syn/units.tcl``), and ``syn/report.py`` writes the summary.
+The wall time and peak memory of each step are kept beside the netlist, as
+listed below.
+
+.. list-table:: Synthesis outputs of one build
+   :header-rows: 1
+
+   * - File in ``build/synth/hmb_<build>/``
+     - Contents
+   * - ``synth_time.txt``
+     - Time and memory of the netlist step (``1_1_yosys_canonicalize`` and ``1_2_yosys``).
+   * - ``timing_time.txt``, ``timing.txt``
+     - Time of the timing step, and its report.
+   * - ``units_time.txt``, ``units.json``
+     - Time of the unit step, and the cells, flops and area per unit.
+   * - ``summary.txt``
+     - Figures of the build from ``syn/report.py``.
+
+The pnr build gave the figures below in ``make synth-pnr``, the pnr half of
+``make synth``, on a machine shared with other builds (load average about
+25 on 8 CPUs). Its 16 collars were mapped as 16 modules, because the collar
+ID was still a parameter.
+
+.. list-table:: Synthesis of the pnr build (``make synth-pnr``)
+   :header-rows: 1
+
+   * - Figure
+     - Value
+   * - Cells, flops, macros
+     - 184,071, 22,487, 8
+   * - Area
+     - 25,805 um2
+   * - Worst setup slack, slow corner, before placement
+     - -467 ps, 3 failing endpoints, TNS -1,162 ps
+   * - Worst paths
+     - ``out_valid_q`` of the slot 0 address generator to a fail log macro data pin (-467 ps, 3 cells deep) and to two RA1 slice 0 flops (-458 ps and -237 ps)
+   * - Netlist step (reading and unit hierarchy, mapping, database)
+     - 4,751 s (125 s, 4,565 s and 50 s), 0.73 GB peak
+   * - Timing step, unit step
+     - 247 s and 109 s, 1.07 GB and 1.64 GB peak
+
+Synthesis takes an x constant as a free choice and may remove the logic
+behind it. An index past the end of an array, a case or function that does
+not assign its result on every path, or an empty slice makes such an x.
+``make elab`` therefore fails on every x constant that can reach a cell, in
+every build, with and without ``HMB_RAM_MACROS``. An x on a mux input is
+accepted only where a SAT proof over the select logic, cut at the registers,
+shows that the input is never selected (the default of a complete case).
+
+5. Gate-Level Test
+==================
+
+``make gls`` simulates the netlist of ``make synth-pnr`` in Icarus Verilog
+with the ASAP7 cell models, the macro models of ``rtl/common/macros`` and the
+eFuse model, starting with every flop at X. It resets the design, runs the
+power-on fuse sense and chain load, then March C with one stuck-at fault on
+collars 0 and 14 (distance 0 with read latency 1, distance 4 with read
+latency 3), REPAIR and a retest, with the checks of the RTL test. Every
+control output must be known from the first cycle after reset.
+``make gls-rtl`` runs the same test on the pnr RTL under Verilator, and
+``dv/gls/README.rst`` describes the test in full.
