@@ -234,3 +234,12 @@ latency 3), REPAIR and a retest, with the checks of the RTL test. Every
 control output must be known from the first cycle after reset.
 ``make gls-rtl`` runs the same test on the pnr RTL under Verilator, and
 ``dv/gls/README.rst`` describes the test in full.
+
+On the netlist of the ``make synth-pnr`` run above, ``make gls`` built in
+87 s and simulated at about 5 cycles per second. Power-on ended 268 cycles
+after reset, as on the RTL, and the TEST and REPAIR phases passed their
+checks. The test stopped in cycle 1,475, where the CNT_REPAIR read returned X
+in bit 10. The fan-in of that counter in the netlist holds the memory index
+of the scheduler's abort walker, which had no reset and is never written in
+this test. That index is now reset, and the netlist has not been synthesized
+again since.

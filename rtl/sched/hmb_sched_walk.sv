@@ -137,8 +137,12 @@ module hmb_sched_walk
     end
   end
 
+  // The index is reset because the repaired count reads the status it
+  // selects, and an unknown index reaches that count in the netlist.
   always_ff @(posedge clk) begin
-    if (next_take) begin
+    if (!rst_n) begin
+      mem_q <= '0;
+    end else if (next_take) begin
       mem_q <= next_mem;
     end
   end
