@@ -135,3 +135,8 @@ The findings and their status are listed in the table below.
      - Low
      - Every bound checker that sees a reset holds its properties off until its first reset, with a flag that an initial block clears. The ``tck`` side of the TAP crossing checker starts at the first ``tck`` reset or Test-Logic-Reset. The RAM wrapper checker ``hmb_ram_sva`` sees no reset, because the wrappers have none, and still runs from the first edge.
      - ``test_random.py::test_power_on_initial_state`` (initial-state seeds 1, 103 and 106) and ``make lint-sva``.
+   * - R-23
+     - The synthesized pnr netlist never finished power-on, because chains 2 and 3 of the repair distribution were never fetched. The round robin indexed its chain requests with a signed index, so chains 2 and 3 read as negative indices past the array. Synthesis took the resulting x as a free choice and removed their fetch logic. The chain streamer and the scheduler's mask walk (with a single group) read past their arrays in the same way.
+     - High
+     - Every index is unsigned and in range in every build, and ``make elab`` fails on any x constant that can reach a cell.
+     - ``make elab`` (every build, with and without ``HMB_RAM_MACROS``) and ``make gls`` on the netlist of ``make synth``.
