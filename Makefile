@@ -30,13 +30,15 @@ LINT_VERILATOR := $(addprefix lint-verilator-,$(BUILDS))
 LINT_SLANG     := $(addprefix lint-slang-,$(BUILDS))
 ELAB           := $(addprefix elab-,$(BUILDS))
 
-.PHONY: help lint lint-verilator lint-slang lint-sva lint-format format elab test venv clean \
+.PHONY: help lint lint-verilator lint-slang lint-sva lint-format format elab elab-x test venv clean \
 	$(LINT_VERILATOR) $(LINT_SLANG) $(ELAB)
 
 help:
 	@echo "Targets:"
 	@echo "  lint      Verilator -Wall and slang on every build, SVA checkers, Verible format check"
-	@echo "  elab      Yosys elaboration of every build, no latch, loop, undriven or multiple driver"
+	@echo "  elab      Yosys elaboration of every build, no latch, loop, undriven or multiple driver,"
+	@echo "            and no x constant reaching a cell in the pnr build"
+	@echo "  elab-x    the x constant check on every build, outside CI"
 	@echo "  test      testbench regression ($(TEST_CMD))"
 	@echo "  coverage  line, branch and cover point report of the last make test"
 	@echo "  format    rewrite the RTL in Verible format"
@@ -76,9 +78,22 @@ format:
 # -----------------------------------------------------------------------------
 elab: $(ELAB)
 
+# The x constant check runs on the pnr build here and on every build under
+# make elab-x, outside CI, because it takes close to an hour on the test build.
+X_CHECK_BUILDS := pnr
+ELAB_X         := $(addprefix elab-x-,$(BUILDS))
+
+elab-x: $(ELAB_X)
+
 $(ELAB): elab-%:
 	@mkdir -p $(BUILD_DIR)/elab
-	HMB_BUILD=$* TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+	HMB_BUILD=$* HMB_ELAB_OUT=$(BUILD_DIR)/elab HMB_X_CHECK=$(if $(filter $*,$(X_CHECK_BUILDS)),1,0) \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/$*.log -c syn/elab.tcl
+
+$(ELAB_X): elab-x-%:
+	@mkdir -p $(BUILD_DIR)/elab
+	HMB_BUILD=$* HMB_ELAB_OUT=$(BUILD_DIR)/elab HMB_X_CHECK=1 \
+	  TMPDIR=/tmp $(YOSYS) -q -l $(BUILD_DIR)/elab/x-$*.log -c syn/elab.tcl
 
 # -----------------------------------------------------------------------------
 # Test

@@ -217,8 +217,10 @@ ID was still a parameter.
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
 not assign its result on every path, or an empty slice makes such an x.
-``make elab`` therefore fails on every x constant that can reach a cell, in
-every build, with and without ``HMB_RAM_MACROS``. An x on a mux input is
+``make elab`` therefore fails on every x constant that can reach a cell in
+the pnr build, with and without ``HMB_RAM_MACROS``, and ``make elab-x`` runs
+the same check on every build outside CI, because it takes close to an hour
+on the test build. An x on a mux input is
 accepted only where a SAT proof over the select logic, cut at the registers,
 shows that the input is never selected (the default of a complete case).
 

@@ -5,7 +5,8 @@
 source [file join [file dirname [info script]] slang_fix.tcl]
 
 set build $::env(HMB_BUILD)
-set out build/elab
+set out $::env(HMB_ELAB_OUT)
+set x_check $::env(HMB_X_CHECK)
 
 # The macro variant reads the macro models as black boxes, as synthesis does.
 proc hmb_read_args { variant } {
@@ -322,9 +323,16 @@ proc hmb_check_x { build variant out } {
 # -----------------------------------------------------------------------------
 # Builds
 # -----------------------------------------------------------------------------
-# The plain RTL and the macro variant of syn/config.mk
-foreach variant {plain macro} {
-  hmb_check_structure $build $variant $out
-  hmb_check_x $build $variant $out
-  puts "elab ${build} ($variant): no latch, loop, multiple driver, undriven net or x constant"
+# The structural checks read the plain RTL. The x check reads the plain RTL
+# and the macro variant of syn/config.mk, module by module with SAT proofs,
+# which takes far longer, so make elab runs it on the pnr build alone.
+if { $x_check } {
+  foreach variant {plain macro} {
+    hmb_check_structure $build $variant $out
+    hmb_check_x $build $variant $out
+    puts "elab ${build} ($variant): no latch, loop, multiple driver, undriven net or x constant"
+  }
+} else {
+  hmb_check_structure $build plain $out
+  puts "elab ${build}: no latch, loop, multiple driver or undriven net"
 }
