@@ -7,13 +7,29 @@ source [file join [file dirname [info script]] slang_fix.tcl]
 hmb_drop_undriven_markers $::env(OBJECTS_DIR)/hmb_markers.il
 
 # -----------------------------------------------------------------------------
+# Module lists
+# -----------------------------------------------------------------------------
+# The log that tee captures also holds the warning that a pattern matched no
+# module, as it does in a layout unit without collars, so that line is dropped.
+proc hmb_list_modules { pattern } {
+  set modules [list]
+  foreach line [split [tee -q -s result.string select -list-mod $pattern] "\n"] {
+    set line [string trim $line]
+    if { $line ne "" && ![string match "Warning:*" $line] } {
+      lappend modules $line
+    }
+  }
+  return $modules
+}
+
+# -----------------------------------------------------------------------------
 # Collars
 # -----------------------------------------------------------------------------
 # read_slang makes one module per instance. Collars with equal parameters
 # elaborate to equal bodies once their private names are numbered per module,
 # so each group is merged into one module and mapped once.
 proc hmb_merge_collars { scratch } {
-  set collars [split [string trim [tee -q -s result.string select -list-mod hmb_collar\$*]] "\n"]
+  set collars [hmb_list_modules hmb_collar\$*]
   set index 0
   foreach module $collars {
     yosys chtype -map $module hmb_collar_instance_$index
@@ -61,7 +77,7 @@ hmb_merge_collars $::env(OBJECTS_DIR)/hmb_collar.il
 # The unit modules keep their hierarchy through mapping, so that ABC maps one
 # unit at a time. They are renamed after the unit.
 proc hmb_keep_unit { pattern name } {
-  set modules [split [string trim [tee -q -s result.string select -list-mod $pattern]] "\n"]
+  set modules [hmb_list_modules $pattern]
   if { [llength $modules] != 1 } {
     error "hmb: [llength $modules] modules match $pattern"
   }
@@ -85,7 +101,7 @@ set kept_units {
   hmb_flog\$*  hmb_unit_flog
 }
 foreach {pattern name} $kept_units {
-  if { [llength [tee -q -s result.string select -list-mod $pattern]] > 0 } {
+  if { [llength [hmb_list_modules $pattern]] > 0 } {
     hmb_keep_unit $pattern $name
   }
 }

@@ -7,6 +7,7 @@ import argparse
 import json
 import re
 import sys
+from collections import namedtuple
 from pathlib import Path
 
 UNITS = {
@@ -65,7 +66,8 @@ SIGNOFF_KEYS = [
 ]
 
 ELAPSED = re.compile(
-    r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. .*"
+    r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\. "
+    r"CPU time: user (\d+(?:\.\d+)?) sys (\d+(?:\.\d+)?) \(\d+%\)\. "
     r"Peak memory: (\d+)KB\.$"
 )
 DRC_KEY = "detailedroute__route__drc_errors"
@@ -106,14 +108,16 @@ def read_signoff(path):
     return values
 
 
+StageTime = namedtuple("StageTime", "seconds cpu_seconds peak_kb")
+
+
 def read_stage_times(log_dir):
-    """Summed wall time in seconds and peak memory in KB over every stage."""
-    seconds = 0.0
-    peak = 0
+    """Wall time, CPU time and peak memory of each stage, in flow order."""
+    times = {}
     for stage in STAGES:
         path = log_dir / f"{stage}.log"
         if not path.is_file():
-            raise ReportError(f"{path}: missing")
+            continue
         found = None
         for raw in path.read_text(encoding="utf-8", errors="replace").splitlines():
             match = ELAPSED.match(raw.strip())
@@ -121,10 +125,19 @@ def read_stage_times(log_dir):
                 found = match
         if found is None:
             raise ReportError(f"{path}: no elapsed time line")
-        hours, minutes, secs, memory = found.groups()
-        seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
-        peak = max(peak, int(memory))
-    return seconds, peak
+        hours, minutes, secs, user, system, memory = found.groups()
+        times[stage] = StageTime(
+            int(hours or 0) * 3600 + int(minutes) * 60 + float(secs),
+            float(user) + float(system),
+            int(memory),
+        )
+    return times
+
+
+def check_stage_times(log_dir, times):
+    missing = [stage for stage in STAGES if stage not in times]
+    if missing:
+        raise ReportError(f"{log_dir}: no log of {', '.join(missing)}")
 
 
 def read_drc(log_dir, report_dir):
@@ -152,13 +165,20 @@ def read_drc(log_dir, report_dir):
     return count
 
 
-def read_unit(work, unit):
+def unit_dirs(work, unit):
     nickname = f"hmb_pnr_{unit}"
     log_dir = work / "logs" / "asap7" / nickname / "base"
     report_dir = work / "reports" / "asap7" / nickname / "base"
+    return nickname, log_dir, report_dir
+
+
+def read_unit(work, unit, times):
+    nickname, log_dir, report_dir = unit_dirs(work, unit)
+    check_stage_times(log_dir, times)
     row = read_signoff(work / nickname / "signoff.txt")
     row["drc"] = read_drc(log_dir, report_dir)
-    row["seconds"], row["peak_kb"] = read_stage_times(log_dir)
+    row["seconds"] = sum(stage.seconds for stage in times.values())
+    row["peak_kb"] = max(stage.peak_kb for stage in times.values())
     row["passed"] = (
         row["nets_unrouted"] == 0
         and row["drc"] == 0
@@ -192,8 +212,12 @@ HEADER = [
 ]
 
 
+def format_time(seconds):
+    hours, rest = divmod(int(round(seconds)), 3600)
+    return f"{hours}:{rest // 60:02d}:{rest % 60:02d}"
+
+
 def format_row(unit, row):
-    hours, rest = divmod(int(round(row["seconds"])), 3600)
     return [
         UNITS[unit],
         f"{int(row['nets_routed']):,}",
@@ -209,10 +233,33 @@ def format_row(unit, row):
         f"{row['cell_area']:,.1f}",
         f"{int(row['std_cells']):,}",
         f"{int(row['macros'])}",
-        f"{hours}:{rest // 60:02d}:{rest % 60:02d}",
+        format_time(row["seconds"]),
         f"{row['peak_kb'] / 1024 / 1024:.1f} GB",
         "pass" if row["passed"] else "FAIL",
     ]
+
+
+def format_steps(units, times):
+    """Wall time, CPU load and peak memory of every stage, one column per unit."""
+    header = ["Step"] + [UNITS[unit] for unit in units]
+    lines = ["| " + " | ".join(header) + " |", "|" + "---|" * len(header)]
+    for stage in STAGES + ["total"]:
+        cells = [stage]
+        for unit in units:
+            if stage == "total":
+                spent = list(times[unit].values())
+                seconds = sum(item.seconds for item in spent)
+                cpu = sum(item.cpu_seconds for item in spent)
+                memory = max((item.peak_kb for item in spent), default=0)
+            elif stage in times[unit]:
+                seconds, cpu, memory = times[unit][stage]
+            else:
+                cells.append("missing")
+                continue
+            cores = cpu / seconds if seconds > 0 else 0.0
+            cells.append(f"{format_time(seconds)}, {cores:.1f} cores, {memory / 1024 / 1024:.1f} GB")
+        lines.append("| " + " | ".join(cells) + " |")
+    return lines
 
 
 def main():
@@ -223,16 +270,23 @@ def main():
 
     lines = ["| " + " | ".join(HEADER) + " |", "|" + "---|" * len(HEADER)]
     status = 0
+    times = {}
     for unit in args.units:
         try:
-            row = read_unit(args.work, unit)
+            times[unit] = read_stage_times(unit_dirs(args.work, unit)[1])
+            row = read_unit(args.work, unit, times[unit])
         except ReportError as error:
             print(f"pnr {unit}: {error}", file=sys.stderr)
+            times.setdefault(unit, {})
             status = 1
             continue
         if not row["passed"]:
             status = 1
         lines.append("| " + " | ".join(format_row(unit, row)) + " |")
+
+    # Step times
+    lines.append("")
+    lines.extend(format_steps(args.units, times))
     print("\n".join(lines))
     return status
 
