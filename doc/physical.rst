@@ -72,8 +72,10 @@ to the end of the flow and then through ``syn/pnr/signoff.tcl``, which reads
 the extracted parasitics of the final step, counts routed and unrouted signal
 nets, and reports setup and hold slack at both corners. ``syn/pnr_report.py``
 combines that with the router's DRC count and the run time and peak memory of
-every step, and fails on a missing report, a missing section or an unparsed
-line. ``make pnr-lint`` runs Verilator ``-Wall`` and slang on every wrapper.
+every step, and fails on a missing report, a missing section, a missing step
+log or an unparsed line. A second table gives each step of each unit with its
+wall time, the cores it used on average (CPU time over wall time) and its peak
+memory. ``make pnr-lint`` runs Verilator ``-Wall`` and slang on every wrapper.
 
 3. Constraints
 ==============
