@@ -163,3 +163,29 @@ The exceptions are listed below. They apply only where both clocks exist.
 
 No clock group is declared, so a crossing that bypasses the handshake is
 still timed and shows up as a failing path.
+
+4. Run Time
+===========
+
+Every step of the flow ends its log with its wall time, CPU time and peak
+memory, and ``make pnr-report`` lists them per unit. Two costs dominate a unit
+run.
+
+The flow's metric reports after resizing, detailed placement, clock tree
+synthesis, global routing and the final step each search the worst path from
+every input to every register, at both checks. On the test bus (3,386 port
+bits, 18,060 instances after resizing) one such search took 90 to 110 s on the shared
+machine, and the reports took about 18 of the 21 minutes of resizing and
+detailed placement. The unit runs set ``SKIP_REPORT_METRICS``, because the
+unit figures come from ``syn/pnr/signoff.tcl`` and from the router's metrics.
+
+Detailed routing takes most of the remaining time. The fail log routes about
+2,900 nets on a die of 49.5 um square that is mostly its three macros, and its
+router spent 24 minutes of CPU time, three quarters of it in the first two
+passes. More than half of its instances are hold buffers (section 3.2). A
+larger core (20% utilization, or 25% with 5 um macro halos) made the first
+pass slower, so the floorplan is kept.
+
+The layout runs share the machine with other builds. At a load of 25 to 30 on
+eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
+wall time by the same factor. The cores column of the step table shows this.

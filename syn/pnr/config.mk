@@ -43,8 +43,8 @@ export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SP
 # -----------------------------------------------------------------------------
 # The flow's metric reports after resizing, detailed placement, clock tree
 # synthesis, global routing and the final step each search the worst input to
-# register path at both checks, which takes minutes on a unit with about a
-# thousand ports. They are skipped, because the unit figures come from
+# register path at both checks, which takes minutes on a unit with thousands
+# of ports. They are skipped, because the unit figures come from
 # signoff.tcl and the router's own metrics.
 export SKIP_REPORT_METRICS = 1
 
