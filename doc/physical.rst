@@ -141,6 +141,13 @@ hold repair inserts them, with its buffer cap raised to 100% of the
 instances (``syn/pnr/hold.tcl``) because the small units with macros exceed
 the flow's default of 20%. The hold margin is 10 ps.
 
+The repair stops the run with an error when it reaches the cap. On the test
+bus the first stage of every hop pipeline samples a unit input with no logic
+in between. After clock tree synthesis 3,517 endpoints failed hold, the worst
+of them these stages at up to -268 ps (TNS -752 ns). The repair reached the cap at 18,908 buffers
+(+32% area) with -114 ps left, so that unit stops in clock tree synthesis
+under these constraints.
+
 3.3 Clock crossing
 ------------------
 
