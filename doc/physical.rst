@@ -16,7 +16,9 @@ configuration (``syn/pnr/config.mk``) and one SDC (``syn/hmb_top.sdc``). The
 configuration includes ``syn/config.mk`` of the whole-design synthesis, so the
 platform, the pnr file list, ``HMB_RAM_MACROS``, the RAM macros, the floorplan
 utilization and the corners (``WC`` and ``BC``) are the same in both. It then
-sets the unit's wrapper as the top module. Each unit keeps the parameters of
+sets the unit's wrapper as the top module. The access unit alone is laid out
+at 20% utilization, because its 2,106 ports need more pin positions than the
+perimeter of a 40% die offers (1,608). Each unit keeps the parameters of
 the pnr build, because the wrappers import ``hmb_build_pkg`` of that build.
 
 2. Units

@@ -39,6 +39,18 @@ export VERILOG_FILES     += $(HMB_ROOT)/syn/pnr/$(DESIGN_NAME).sv
 export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SPEC))
 
 # -----------------------------------------------------------------------------
+# Floorplan
+# -----------------------------------------------------------------------------
+# The die of a unit is sized from its cell area, but a unit whose ports
+# outnumber the pin positions on that perimeter needs a lower utilization.
+# The access unit has 2,106 ports, and 40% gives it room for 1,608.
+HMB_UTILIZATION_access = 20
+
+ifneq ($(HMB_UTILIZATION_$(HMB_UNIT)),)
+  export CORE_UTILIZATION = $(HMB_UTILIZATION_$(HMB_UNIT))
+endif
+
+# -----------------------------------------------------------------------------
 # Reports
 # -----------------------------------------------------------------------------
 # The flow's metric reports after resizing, detailed placement, clock tree
