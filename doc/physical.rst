@@ -16,7 +16,9 @@ configuration (``syn/pnr/config.mk``) and one SDC (``syn/hmb_top.sdc``). The
 configuration includes ``syn/config.mk`` of the whole-design synthesis, so the
 platform, the pnr file list, ``HMB_RAM_MACROS``, the RAM macros, the floorplan
 utilization and the corners (``WC`` and ``BC``) are the same in both. It then
-sets the unit's wrapper as the top module. Each unit keeps the parameters of
+sets the unit's wrapper as the top module. The access unit alone is laid out
+at 20% utilization, because its 2,106 ports need more pin positions than the
+perimeter of a 40% die offers (1,608). Each unit keeps the parameters of
 the pnr build, because the wrappers import ``hmb_build_pkg`` of that build.
 
 2. Units
@@ -72,8 +74,10 @@ to the end of the flow and then through ``syn/pnr/signoff.tcl``, which reads
 the extracted parasitics of the final step, counts routed and unrouted signal
 nets, and reports setup and hold slack at both corners. ``syn/pnr_report.py``
 combines that with the router's DRC count and the run time and peak memory of
-every step, and fails on a missing report, a missing section or an unparsed
-line. ``make pnr-lint`` runs Verilator ``-Wall`` and slang on every wrapper.
+every step, and fails on a missing report, a missing section, a missing step
+log or an unparsed line. A second table gives each step of each unit with its
+wall time, the cores it used on average (CPU time over wall time) and its peak
+memory. ``make pnr-lint`` runs Verilator ``-Wall`` and slang on every wrapper.
 
 3. Constraints
 ==============
@@ -138,6 +142,13 @@ buffers in the unit run that the whole design would not need. The flow's
 hold repair inserts them, with its buffer cap raised to 100% of the
 instances (``syn/pnr/hold.tcl``) because the small units with macros exceed
 the flow's default of 20%. The hold margin is 10 ps.
+
+The repair stops the run with an error when it reaches the cap. On the test
+bus the first stage of every hop pipeline samples a unit input with no logic
+in between. After clock tree synthesis 3,517 endpoints failed hold, the worst
+of them these stages at up to -268 ps (TNS -752 ns). The repair reached the cap at 18,908 buffers
+(+32% area) with -114 ps left, so that unit stops in clock tree synthesis
+under these constraints.
 
 3.3 Clock crossing
 ------------------
@@ -245,3 +256,29 @@ in bit 10. The fan-in of that counter in the netlist holds the memory index
 of the scheduler's abort walker, which had no reset and is never written in
 this test. That index is now reset, and the netlist has not been synthesized
 again since.
+
+6. Layout Run Time
+===================
+
+Every step of the flow ends its log with its wall time, CPU time and peak
+memory, and ``make pnr-report`` lists them per unit. Two costs dominate a unit
+run.
+
+The flow's metric reports after resizing, detailed placement, clock tree
+synthesis, global routing and the final step each search the worst path from
+every input to every register, at both checks. On the test bus (3,386 port
+bits, 18,060 instances after resizing) one such search took 90 to 110 s on the shared
+machine, and the reports took about 18 of the 21 minutes of resizing and
+detailed placement. The unit runs set ``SKIP_REPORT_METRICS``, because the
+unit figures come from ``syn/pnr/signoff.tcl`` and from the router's metrics.
+
+Detailed routing takes most of the remaining time. The fail log routes about
+2,900 nets on a die of 49.5 um square that is mostly its three macros, and its
+router spent 24 minutes of CPU time, three quarters of it in the first two
+passes. More than half of its instances are hold buffers (section 3.2). A
+larger core (20% utilization, or 25% with 5 um macro halos) made the first
+pass slower, so the floorplan is kept.
+
+The layout runs share the machine with other builds. At a load of 25 to 30 on
+eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
+wall time by the same factor. The cores column of the step table shows this.
