@@ -113,8 +113,8 @@ The findings and their status are listed in the table below.
    * - R-18
      - Eight memories started by one REPAIR started one cycle apart in collar order, so the seventh (collar 6, distance 6) issued its last March C operation 18 cycles after 11N from the CMD write, over the 16 cycles of the specification. The other seven took 6 to 16 cycles.
      - Medium
-     - While idle, the queue entries that fit one slot each within BUDGET, in collar-ID order, form the first batch with their weight sum. TEST and REPAIR start every batch memory in the acceptance cycle, entry k on slot k. Later memories start one per cycle from the queue head when a slot frees, so the strict order, the budget and the lowest free slot are unchanged. The scheduler checker covers the batch (``a_batch_all_free``, ``a_batch_ascending``, ``a_start_ascending``).
-     - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. Open: a batch of n memories is prepared one per cycle, so a CMD write less than n + 6 cycles after the last ENABLE change still starts the later batch memories late (21 cycles for the seventh memory at distance 6 with CMD right after ENABLE).
+     - While idle, the lowest enabled memories that fit one slot each within BUDGET, in collar-ID order, form the first batch with their weight sum. The batch is picked from the ENABLE mask in five pipeline stages by thermometer-coded rank counts, and its spare counts come from a spare use table kept in flops beside the RRF, so it is ready 6 cycles after an ENABLE write whatever its size. TEST and REPAIR start every batch memory in one cycle, entry k on slot k, either in the acceptance cycle or, when the command arrives first, in the cycle the batch is ready. The queue drops its own copies of the batch memories, and later memories start one per cycle from the queue head when a slot frees, so the strict order, the budget and the lowest free slot are unchanged. The scheduler checker covers the batch (``a_batch_all_free``, ``a_batch_ascending``, ``a_start_ascending``, ``a_batch_stream_match``, ``a_batch_drop_exact``, ``a_batch_spares_table``, ``a_batch_wait_bound``) and the RRF checker the table (``a_use_matches_word``).
+     - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. ``test_stress[worst_pairs_enable_last]`` (ENABLE written right before CMD): 9 + d cycles for each of the eight memories, 15 worst at distance 6.
    * - R-19
      - The collar took its ID and its whole descriptor as parameters, so no two collars elaborated alike. The pnr build synthesized 16 collar modules for 15 geometries and the full build 256 for 22, each mapped on its own.
      - Medium

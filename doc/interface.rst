@@ -475,8 +475,8 @@ SKIPPED and ERROR.WEIGHT is set. Each started memory runs the whole microcode
 program.
 
 The first batch of a TEST or REPAIR, that is the memories these rules start
-while every slot is free, starts in one cycle when it was prepared before the
-command (6.5). Every later memory starts when a slot frees, one per cycle.
+while every slot is free, starts in one cycle, either the acceptance cycle or
+the cycle in which its preparation completes (6.5). Every later memory starts when a slot frees, one per cycle.
 DIAG starts one memory at a time (15.1).
 
 5.3 Repair rounds
@@ -677,20 +677,17 @@ of cycles from ``t0`` to the first OP at the SRAM port.
 The limit applies to every memory of the first batch of a TEST or REPAIR
 (5.2). The batch is the lowest enabled memories in collar-ID order, at most
 one per slot, whose weights sum to at most BUDGET. It is prepared while the
-controller is idle, one memory per cycle, and the preparation starts over
-after every change of ENABLE or BUDGET and after every RRF_CMD access. Memory
-``k`` of the batch (counted from 1) is prepared ``k + 5`` cycles after the
-cycle in which a write that changes ENABLE completes, and one cycle earlier
-after a BUDGET write. When the CMD write completes at least ``n + 6`` cycles
-after that write, for a batch of ``n`` memories, and the command is not held
-for a microcode write (5.1), every memory of the batch sends SELECT on its
-lane in the same cycle and its overhead is ``6 + d``, at most 12. A CMD write
-that completes earlier starts the memories already prepared together and each
-of the others at most one cycle after it is prepared. Such a memory can exceed
-the limit of 16 cycles, for example the seventh memory at distance 6 when CMD
-follows the ENABLE write at once. A single memory with
-ENABLE or BUDGET written over APB right before CMD has an overhead of at most
-``d + 9``, because an APB transfer takes at least three cycles. A memory that
+controller is idle, and the preparation starts over after every change of
+ENABLE or BUDGET and after every RRF_CMD access. The whole batch is ready 6
+cycles after the cycle in which a write that changes ENABLE completes, and
+one cycle earlier after a BUDGET write. When the CMD write completes at least
+6 cycles after that write and the command is not held for a microcode write
+(5.1), every memory of the batch sends SELECT on its lane in the same cycle
+and its overhead is ``6 + d``, at most 12. A TEST or REPAIR accepted before
+the batch is ready waits for it and starts every batch memory in the cycle it
+becomes ready. Because an APB transfer takes at least three cycles, the
+overhead is then at most ``d + 9``, also with ENABLE or BUDGET written right
+before CMD. A memory that
 waits for a free slot or for BUDGET starts when a slot frees, and the limit
 does not apply to it.
 

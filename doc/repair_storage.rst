@@ -22,6 +22,13 @@ the last clear write is issued and stays high until the next reset. The clear
 pass takes ``NUM_COLLARS`` cycles (16 in the test build, 256 in the load and
 full builds) plus one cycle for each fuse merge access made during it.
 
+Beside the RAM, a spare use table holds the number of valid row spares and
+valid column spares of every word in flops (``spare_use``, six bits per
+collar). It is written from the access stage in the same cycle as the RAM, so
+every writer updates it, the clear pass included, and it always equals the
+counts of the stored words. The scheduler reads it for the first batch
+without an RAM access.
+
 1.2 Arbiter
 -----------
 

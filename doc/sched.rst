@@ -19,8 +19,10 @@ abort. It is made of five submodules and a control state machine.
      - Ascending walk over a memory mask, one memory per cycle. Used for the
        start order and for the fresh-flag walk.
    * - ``hmb_sched_prep``
-     - Descriptor check, RRF read of the spare counts, a queue of memories
-       ready to start and the first batch.
+     - Descriptor check, RRF read of the spare counts and a queue of memories
+       ready to start.
+   * - ``hmb_sched_batch``
+     - First batch, picked from the ENABLE mask in five pipeline stages.
    * - ``hmb_sched_slots``
      - Slot occupancy, power weight in use, start decision, batch start and
        the per-slot start registers.
@@ -167,28 +169,54 @@ earliest one cycle after ENABLE shows a new value, so the reload comes in the
 acceptance cycle at the latest, and nothing starts in a reload cycle. During ``run.rrf_access`` the scheduler raises no new RRF request, so
 the register access is served before the next read.
 
-The entries that enter the queue while idle also form the first batch. An
-entry joins the batch when every earlier entry has joined, fewer than
-``NUM_SLOTS`` entries have joined and the weight sum of the batch with its own
-weight is at most BUDGET. The first entry that does not join closes the
-batch. Because nothing leaves the queue while idle, batch entry ``k`` is queue
-entry ``k``.
+The first batch is picked beside the queue by ``hmb_sched_batch``, from the
+same mask and in the same cycles in which the pick stage is loaded. It takes
+the lowest enabled memories in collar-ID order, at most ``NUM_SLOTS`` of them,
+and closes at the first memory whose weight would bring the batch sum above
+BUDGET. The spare counts come from the spare use table of the RRF (section
+6), which holds the valid row and column spares of every word in flops, so
+the batch needs no RRF read. Its stages are listed below, with cycle 0 the
+cycle in which the preparation starts over.
 
-TEST and REPAIR start the whole batch in the acceptance cycle. Batch entry
-``k`` takes slot ``k``, every batch memory becomes TESTING and the weight in
-use becomes the batch sum. Every slot is free while idle, so each batch
-memory takes the slot that the one-per-cycle rule of section 3.1 would have
-given it, and the order and budget rules hold as in that rule. The queue
-entries left over and the memories prepared later start from the queue head
-as in section 3.1, beginning in the cycle after the acceptance. DIAG does not
-use the batch and starts its first memory from the queue head.
+.. list-table:: Batch pipeline
+   :header-rows: 1
 
-The stages of the preparation are listed below. Cycle 0 is the cycle in
-which it starts over, with no higher-priority requester at the RRF port.
-Memory ``k`` (from 1) of the mask moves through the stages ``k - 1`` cycles
-after the first.
+   * - Cycle
+     - Stage
+   * - 0
+     - Enabled memories below each bit of a 16-bit group counted, as
+       thermometer codes that saturate at ``NUM_SLOTS``.
+   * - 1
+     - Enabled memories below each group, by a prefix tree over the groups.
+   * - 2
+     - Rank of every memory. The memory of rank ``k`` is batch candidate
+       ``k``.
+   * - 3
+     - Descriptor and spare use of every candidate, spares left.
+   * - 4
+     - Weight prefix sums against BUDGET, batch registered.
+   * - 5
+     - Batch ready.
 
-.. list-table:: Preparation pipeline
+TEST and REPAIR start the whole batch in the acceptance cycle when it is
+ready. A TEST or REPAIR accepted while the batch is still in the pipeline
+waits for it, with no start from the queue, and starts the whole batch in the
+cycle it becomes ready. Batch entry ``k`` takes slot ``k``, every batch memory
+becomes TESTING and the weight in use becomes the batch sum. Every slot is
+free at that point, so each batch memory takes the slot that the
+one-per-cycle rule of section 3.1 would have given it, and the order and
+budget rules hold as in that rule.
+
+The queue stream brings the batch memories first, in the same order and with
+the same counts. The entries already in the queue when the batch starts are
+popped with it, and the batch memories still in the pick, check and read
+stages are dropped when they return. The entries left over and the memories
+prepared later start from the queue head as in section 3.1. DIAG does not use
+the batch and starts its first memory from the queue head. The stages of the
+queue stream are listed below, with cycle 0 as above and memory ``k`` (from
+1) of the mask moving through them ``k - 1`` cycles after the first.
+
+.. list-table:: Queue pipeline
    :header-rows: 1
 
    * - Cycle
@@ -203,13 +231,10 @@ after the first.
    * - 3
      - Budget check, RRF read granted.
    * - 5
-     - RRF word returned, spares left, memory in the queue and the batch.
+     - RRF word returned, spares left, memory in the queue.
 
-For a batch of ``n`` memories, a command accepted in cycle ``5 + n`` or later
-starts the whole batch in the acceptance cycle. One accepted in cycle 6 up to
-``4 + n`` starts the memories already in the queue in the acceptance cycle,
-and each later memory in the cycle after its RRF word returns. One accepted
-earlier starts each memory in the cycle its word returns.
+A TEST or REPAIR accepted in cycle 5 or later therefore starts the whole
+batch in the acceptance cycle, and one accepted earlier starts it in cycle 5.
 
 3.3 Start latency
 -----------------
@@ -294,9 +319,17 @@ during the power-on load. ABORT during FUSE_PROG is described in section 2.3.
 6. Repair Register File Use
 ===========================
 
-The scheduler uses the ``sched`` port of the RRF for the spare counts before
-each start, also while idle (section 3.2), and for the read-modify-write
-passes at the end of a REPAIR run. Reads of the pick pipeline can be in flight
+The scheduler uses the ``sched`` port of the RRF for the spare counts of the
+queue stream, also while idle (section 3.2), and for the read-modify-write
+passes at the end of a REPAIR run. The first batch reads the spare use table
+instead. The table is kept in flops beside the file and is written in the
+same cycle as the file word, from the data written, by every writer (clear
+pass, fuse merge, RA2 write-back, RRF_CMD write and the fresh-flag pass). The
+RRF checker compares the table with every word read back
+(``a_use_matches_word``), and the scheduler checker compares every batch
+entry with the table while the batch is ready (``a_batch_spares_table``) and
+with the queue stream entry that brings the same memory
+(``a_batch_stream_match``). Reads of the pick pipeline can be in flight
 back to back, and while idle they stop when the ready queue is full. The passes make one
 read-modify-write at a time, five cycles per memory visited when the port is
 free, and start only after every report of the run is in, so they never meet

@@ -9,9 +9,6 @@ import pytest
 
 FUSE_CUT = ("on the load build FUSE_PROG of the collar 0x93 spare gives no pulse "
             "within 20,000 cycles, before the first cut")
-ENABLE_LAST = ("the first batch is prepared one memory per cycle after the ENABLE write, "
-               "so with CMD right after it four of the eight memories take 18 to 21 "
-               "cycles of March C overhead, over the 16 of interface 6.5")
 
 KNOWN_FAILURES = {
     "power_on_initial_state": (
@@ -22,7 +19,6 @@ KNOWN_FAILURES = {
         "never shows READY"),
     "fuse_cut_early_pulses": FUSE_CUT,
     "fuse_cut_late_pulses": FUSE_CUT,
-    "worst_pairs_enable_last": ENABLE_LAST,
 }
 
 

@@ -209,6 +209,22 @@ package hmb_pkg;
 
   localparam int unsigned RRF_W = $bits(rrf_word_t);
 
+  // valid spares of one word, kept beside the file
+  typedef struct packed {
+    logic [SPARE_CNT_W-1:0] rows;
+    logic [SPARE_CNT_W-1:0] cols;
+  } spare_use_t;
+
+  function automatic spare_use_t spare_use_of(rrf_word_t word);
+    spare_use_of = '0;
+    for (int spare = 0; spare < SPARE_ROWS; spare++) begin
+      spare_use_of.rows = spare_use_of.rows + SPARE_CNT_W'(word.row[spare].valid);
+    end
+    for (int spare = 0; spare < SPARE_COLS; spare++) begin
+      spare_use_of.cols = spare_use_of.cols + SPARE_CNT_W'(word.col[spare].valid);
+    end
+  endfunction
+
   // ===========================================================================
   // Fuse record
   // ===========================================================================

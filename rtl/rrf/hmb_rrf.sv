@@ -17,7 +17,10 @@ module hmb_rrf
     hmb_rrf_if.rrf csr,
 
     // clear pass status
-    hmb_load_if.rrf status
+    hmb_load_if.rrf status,
+
+    // valid spares of every word
+    output spare_use_t [NUM_COLLARS-1:0] spare_use
 );
 
   // ===========================================================================
@@ -209,6 +212,19 @@ module hmb_rrf
   end
 
   assign rvalid_vec = return_read;
+
+  // ===========================================================================
+  // Spare use table
+  // ===========================================================================
+  // Every write to the RAM passes the access stage, so the table follows the
+  // words with no read and the scheduler gets its counts from flops.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      spare_use <= '0;
+    end else if (access_en && access_we) begin
+      spare_use[access_addr] <= spare_use_of(access_wdata);
+    end
+  end
 
   // ===========================================================================
   // Storage

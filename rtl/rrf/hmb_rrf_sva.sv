@@ -12,17 +12,22 @@ module hmb_rrf_sva
     parameter int unsigned PORT_CSR     = 4,
     parameter int unsigned CSR_WAIT_MAX = 4
 ) (
-    input logic                               clk,
-    input logic                               rst_n,
-    input logic                               clear_active,
-    input logic                               clear_step,
-    input logic [  WORD_AW-1:0]               clear_addr,
-    input logic                               rrf_ready,
-    input logic [NUM_PORTS-1:0]               req_vec,
-    input logic [NUM_PORTS-1:0]               we_vec,
-    input logic [NUM_PORTS-1:0][COLLAR_W-1:0] addr_vec,
-    input logic [NUM_PORTS-1:0]               gnt_vec,
-    input logic [NUM_PORTS-1:0]               rvalid_vec
+    input logic                                     clk,
+    input logic                                     rst_n,
+    input logic                                     clear_active,
+    input logic                                     clear_step,
+    input logic       [  WORD_AW-1:0]               clear_addr,
+    input logic                                     rrf_ready,
+    input logic       [NUM_PORTS-1:0]               req_vec,
+    input logic       [NUM_PORTS-1:0]               we_vec,
+    input logic       [NUM_PORTS-1:0][COLLAR_W-1:0] addr_vec,
+    input logic       [NUM_PORTS-1:0]               gnt_vec,
+    input logic       [NUM_PORTS-1:0]               rvalid_vec,
+    input logic                                     access_en,
+    input logic                                     access_we,
+    input logic       [  WORD_AW-1:0]               access_addr,
+    input rrf_word_t                                ram_rdata,
+    input spare_use_t [NUM_WORDS-1:0]               spare_use
 );
 
   default clocking cb @(posedge clk);
@@ -63,6 +68,20 @@ module hmb_rrf_sva
   assert property (rrf_ready == !clear_active);
 
   // ===========================================================================
+  // Spare use table
+  // ===========================================================================
+  // The RAM has no reset, so a word is compared only once the clear pass has
+  // written it.
+  a_use_matches_word :
+  assert property (rrf_ready && $past(
+      access_en && !access_we
+  ) |-> spare_use_of(
+      ram_rdata
+  ) == spare_use[$past(
+      access_addr
+  )]);
+
+  // ===========================================================================
   // Requester protocol
   // ===========================================================================
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
@@ -99,5 +118,10 @@ bind hmb_rrf hmb_rrf_sva #(
     .we_vec      (we_vec),
     .addr_vec    (addr_vec),
     .gnt_vec     (gnt_vec),
-    .rvalid_vec  (rvalid_vec)
+    .rvalid_vec  (rvalid_vec),
+    .access_en   (access_en),
+    .access_we   (access_we),
+    .access_addr (access_addr),
+    .ram_rdata   (ram_rdata),
+    .spare_use   (spare_use)
 );

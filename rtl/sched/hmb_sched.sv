@@ -18,7 +18,10 @@ module hmb_sched
     hmb_rrf_if.req_port rrf,
     hmb_load_if.sched   load,
     hmb_fuse_if.sched   fuse,
-    hmb_diag_if.sched   diag
+    hmb_diag_if.sched   diag,
+
+    // spare use of every memory
+    input spare_use_t [NUM_COLLARS-1:0] spare_use
 );
 
   // ===========================================================================
@@ -198,7 +201,9 @@ module hmb_sched
   end
 
   // first batch
+  logic                                     batch_busy;
   logic                                     batch_ready;
+  logic                                     batch_wait;
   logic                                     batch_take;
   logic  [  NUM_SLOTS-1:0]                  batch_valid;
   logic  [  NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem;
@@ -222,6 +227,7 @@ module hmb_sched
       .read_en     (prep_read_en),
       .changed     (prep_changed),
       .idle        (prep_idle),
+      .spare_use   (spare_use),
       .rrf_req     (prep_req),
       .rrf_addr    (prep_addr),
       .rrf_gnt     (prep_gnt),
@@ -235,8 +241,9 @@ module hmb_sched
       .head_rows   (head_rows),
       .head_cols   (head_cols),
       .head_pop    (head_pop),
-      .batch_en    (ready_idle),
+      .batch_en    (ready_idle || batch_wait),
       .batch_take  (batch_take),
+      .batch_busy  (batch_busy),
       .batch_ready (batch_ready),
       .batch_valid (batch_valid),
       .batch_mem   (batch_mem),
@@ -259,12 +266,29 @@ module hmb_sched
   run_mode_e start_mode;
   logic      start_diag;
   logic      start_open;
+  logic      batch_wait_q;
+  logic      batch_hold;
 
   assign start_mode  = clear_all ? accept_mode : round_mode;
   assign start_diag  = clear_all ? accept_diag : diag_cmd;
   assign start_open  = ((state == RUN) || clear_all) && !accept_abort;
-  assign batch_take  = (accept_test || accept_repair) && batch_ready;
-  assign start_allow = start_open && (!start_diag || slots_idle) && !batch_take;
+  assign batch_take  = (accept_test || accept_repair || batch_wait) && batch_ready;
+  assign batch_hold  = (accept_test || accept_repair) ? batch_busy : batch_wait;
+  assign start_allow = start_open && (!start_diag || slots_idle) && !batch_take && !batch_hold;
+
+  // A TEST or REPAIR that arrives while the batch is still being picked
+  // waits for it, with no start from the queue, so the batch memories start
+  // together as soon as the pick is done.
+  assign batch_wait  = batch_wait_q && !accept_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_wait_q <= 1'b0;
+    end else begin
+      batch_wait_q <= (accept_test || accept_repair || batch_wait) && !batch_take && batch_busy
+          && !accept_abort;
+    end
+  end
 
   hmb_sched_slots u_slots (
       .clk         (clk),

@@ -21,6 +21,9 @@ module hmb_sched_prep
     output logic                   changed,
     output logic                   idle,
 
+    // spare use of every memory
+    input spare_use_t [NUM_COLLARS-1:0] spare_use,
+
     // repair register file reads
     output logic                     rrf_req,
     output logic      [COLLAR_W-1:0] rrf_addr,
@@ -43,6 +46,7 @@ module hmb_sched_prep
     // first batch, prepared while idle
     input  logic                                     batch_en,
     input  logic                                     batch_take,
+    output logic                                     batch_busy,
     output logic                                     batch_ready,
     output logic  [  NUM_SLOTS-1:0]                  batch_valid,
     output logic  [  NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem,
@@ -196,7 +200,9 @@ module hmb_sched_prep
   logic   [SPARE_CNT_W-1:0] rows_used;
   logic   [SPARE_CNT_W-1:0] cols_used;
   entry_t                   ready_entry;
+  logic                     return_push;
   logic                     ready_push;
+  logic                     drop_now;
 
   always_comb begin
     rows_used = '0;
@@ -209,7 +215,8 @@ module hmb_sched_prep
     end
   end
 
-  assign ready_push       = rrf_rvalid && flight_valid[1] && !flight_killed[1] && !discard;
+  assign return_push      = rrf_rvalid && flight_valid[1] && !flight_killed[1] && !discard;
+  assign ready_push       = return_push && !drop_now;
   assign ready_entry.mem  = flight[1].mem;
   assign ready_entry.desc = flight[1].desc;
   assign ready_entry.rows = (flight[1].rows > rows_used) ? flight[1].rows - rows_used : '0;
@@ -227,13 +234,14 @@ module hmb_sched_prep
   logic                     queue_push;
   logic                     queue_pop;
   logic   [      QUEUE_W:0] queue_taken;
+  logic   [      QUEUE_W:0] queued_batch;
   entry_t                   queue_head;
   entry_t                   head;
 
   assign queue_empty = (queue_count == '0);
   assign queue_push  = ready_push && !(queue_empty && head_pop);
   assign queue_pop   = head_pop && !queue_empty;
-  assign queue_taken = batch_take ? (QUEUE_W + 1)'(batch_count) : (QUEUE_W + 1)'(queue_pop);
+  assign queue_taken = batch_take ? queued_batch : (QUEUE_W + 1)'(queue_pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n || discard) begin
@@ -266,48 +274,52 @@ module hmb_sched_prep
   // ===========================================================================
   // First batch
   // ===========================================================================
-  // Nothing leaves the queue while idle, so batch entry k is queue entry k.
-  // The first entry that does not join closes the batch, which keeps the
-  // strict order. The weight sum is checked against BUDGET at the push, which
-  // holds because a BUDGET change restarts the preparation.
-  localparam int unsigned MEM_IDX_W = (NUM_COLLARS > 1) ? $clog2(NUM_COLLARS) : 1;
+  hmb_sched_batch #(
+      .BATCH_CNT_W(BATCH_CNT_W)
+  ) u_batch (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .load        (load),
+      .load_mask   (load_mask),
+      .discard     (discard),
+      .budget      (budget),
+      .spare_use   (spare_use),
+      .batch_en    (batch_en),
+      .batch_take  (batch_take),
+      .head_pop    (head_pop),
+      .batch_busy  (batch_busy),
+      .batch_ready (batch_ready),
+      .batch_valid (batch_valid),
+      .batch_mem   (batch_mem),
+      .batch_desc  (batch_desc),
+      .batch_rows  (batch_rows),
+      .batch_cols  (batch_cols),
+      .batch_count (batch_count),
+      .batch_weight(batch_weight),
+      .batch_mask  (batch_mask)
+  );
 
-  logic                 batch_open;
-  logic                 batch_join;
-  logic [ BUDGET_W-1:0] batch_sum;
-  logic [   BUDGET_W:0] batch_after;
-  logic [MEM_IDX_W-1:0] join_index;
+  // ===========================================================================
+  // Batch memories in the queue
+  // ===========================================================================
+  // The batch is picked beside the queue, which brings the same memories in
+  // the same order. Those queued in the take cycle are popped, and those
+  // still on the way are dropped when they return.
+  logic [      QUEUE_W:0] batch_count_q;
+  logic [BATCH_CNT_W-1:0] drop_left;
 
-  assign batch_after = {1'b0, batch_sum} + (BUDGET_W + 1)'(flight[1].desc.weight);
-  assign join_index = flight[1].mem[MEM_IDX_W-1:0];
-  assign batch_join  = batch_en && batch_open && ready_push
-      && (batch_count < BATCH_CNT_W'(NUM_SLOTS)) && (batch_after <= {1'b0, budget});
+  assign batch_count_q = (QUEUE_W + 1)'(batch_count);
+  assign queued_batch = (queue_count < batch_count_q) ? queue_count : batch_count_q;
+  assign drop_now = return_push && (batch_take ? (queue_count < batch_count_q) : (drop_left != '0));
 
   always_ff @(posedge clk) begin
-    if (!rst_n || discard || batch_take || head_pop) begin
-      batch_open  <= 1'b1;
-      batch_valid <= '0;
-      batch_count <= '0;
-      batch_sum   <= '0;
-      batch_mask  <= '0;
-    end else if (batch_join) begin
-      batch_valid            <= {batch_valid[NUM_SLOTS-2:0], 1'b1};
-      batch_count            <= batch_count + 1'b1;
-      batch_sum              <= batch_after[BUDGET_W-1:0];
-      batch_mask[join_index] <= 1'b1;
-    end else if (ready_push) begin
-      batch_open <= 1'b0;
+    if (!rst_n || discard) begin
+      drop_left <= '0;
+    end else if (batch_take) begin
+      drop_left <= BATCH_CNT_W'(batch_count_q - queued_batch - (QUEUE_W + 1)'(drop_now));
+    end else if (drop_now) begin
+      drop_left <= drop_left - 1'b1;
     end
   end
-
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_batch
-    assign batch_mem[s]  = queue[s].mem;
-    assign batch_desc[s] = queue[s].desc;
-    assign batch_rows[s] = queue[s].rows;
-    assign batch_cols[s] = queue[s].cols;
-  end
-
-  assign batch_ready  = batch_valid[0] && !discard;
-  assign batch_weight = batch_sum;
 
 endmodule

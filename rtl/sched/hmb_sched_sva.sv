@@ -13,52 +13,61 @@ module hmb_sched_sva
     parameter int unsigned QUEUE_W     = $clog2((NUM_SLOTS > 4) ? NUM_SLOTS : 4),
     parameter int unsigned BATCH_CNT_W = 4
 ) (
-    input logic                                 clk,
-    input logic                                 rst_n,
-    input logic                                 head_pop,
-    input logic [  MEM_IDX_W-1:0]               head_index,
-    input logic [   COLLAR_W-1:0]               head_mem_id,
-    input logic [ SLOT_IDX_W-1:0]               free_slot,
-    input logic [  NUM_SLOTS-1:0]               slot_busy,
-    input logic [  NUM_SLOTS-1:0]               slot_start,
-    input logic [  NUM_SLOTS-1:0]               slot_released,
-    input logic [   BUDGET_W-1:0]               weight_used,
-    input logic [   BUDGET_W-1:0]               budget,
-    input logic                                 running,
-    input logic                                 report_valid,
-    input logic [ OUTSTAND_W-1:0]               outstanding,
-    input logic                                 done,
-    input logic                                 busy,
-    input logic                                 rrf_req,
-    input logic                                 rrf_gnt,
-    input logic                                 rrf_we,
-    input logic [   COLLAR_W-1:0]               rrf_addr,
-    input logic                                 rrf_access,
-    input logic                                 prep_req,
-    input logic                                 skip_valid,
-    input logic [NUM_COLLARS-1:0]               enable,
-    input logic                                 ready_idle,
-    input logic                                 first_round,
-    input logic                                 pick_load,
-    input logic                                 pick_take,
-    input logic [   COLLAR_W-1:0]               pick_mem,
-    input logic [      QUEUE_W:0]               queue_count,
-    input logic [    QUEUE_W-1:0]               queue_read,
-    input logic [    QUEUE_W-1:0]               queue_write,
-    input logic                                 batch_take,
-    input logic                                 batch_join,
-    input logic [  NUM_SLOTS-1:0]               batch_valid,
-    input logic [  NUM_SLOTS-1:0][COLLAR_W-1:0] batch_mem,
-    input logic [BATCH_CNT_W-1:0]               batch_count,
-    input logic [   BUDGET_W-1:0]               batch_weight,
-    input logic                                 diag_run,
-    input logic                                 stopped,
-    input logic                                 fuse_prog,
-    input logic                                 diag_arm,
-    input logic                                 diag_resume,
-    input logic                                 sense_start,
-    input logic                                 prog_start,
-    input logic                                 fuse_abort
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          head_pop,
+    input logic       [  MEM_IDX_W-1:0]                  head_index,
+    input logic       [   COLLAR_W-1:0]                  head_mem_id,
+    input logic       [ SLOT_IDX_W-1:0]                  free_slot,
+    input logic       [  NUM_SLOTS-1:0]                  slot_busy,
+    input logic       [  NUM_SLOTS-1:0]                  slot_start,
+    input logic       [  NUM_SLOTS-1:0]                  slot_released,
+    input logic       [   BUDGET_W-1:0]                  weight_used,
+    input logic       [   BUDGET_W-1:0]                  budget,
+    input logic                                          running,
+    input logic                                          report_valid,
+    input logic       [ OUTSTAND_W-1:0]                  outstanding,
+    input logic                                          done,
+    input logic                                          busy,
+    input logic                                          rrf_req,
+    input logic                                          rrf_gnt,
+    input logic                                          rrf_we,
+    input logic       [   COLLAR_W-1:0]                  rrf_addr,
+    input logic                                          rrf_access,
+    input logic                                          prep_req,
+    input logic                                          skip_valid,
+    input logic       [NUM_COLLARS-1:0]                  enable,
+    input logic                                          ready_idle,
+    input logic                                          first_round,
+    input logic                                          pick_load,
+    input logic                                          pick_take,
+    input logic       [   COLLAR_W-1:0]                  pick_mem,
+    input logic       [      QUEUE_W:0]                  queue_count,
+    input logic       [    QUEUE_W-1:0]                  queue_read,
+    input logic                                          batch_take,
+    input logic                                          batch_wait,
+    input logic                                          batch_ready,
+    input logic       [  NUM_SLOTS-1:0]                  batch_valid,
+    input logic       [  NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem,
+    input logic       [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_rows,
+    input logic       [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_cols,
+    input spare_use_t [NUM_COLLARS-1:0]                  spare_use,
+    input logic                                          discard,
+    input logic                                          return_push,
+    input logic       [   COLLAR_W-1:0]                  return_mem,
+    input logic       [SPARE_CNT_W-1:0]                  return_rows,
+    input logic       [SPARE_CNT_W-1:0]                  return_cols,
+    input logic                                          drop_now,
+    input logic       [BATCH_CNT_W-1:0]                  batch_count,
+    input logic       [   BUDGET_W-1:0]                  batch_weight,
+    input logic                                          diag_run,
+    input logic                                          stopped,
+    input logic                                          fuse_prog,
+    input logic                                          diag_arm,
+    input logic                                          diag_resume,
+    input logic                                          sense_start,
+    input logic                                          prog_start,
+    input logic                                          fuse_abort
 );
 
   default clocking cb @(posedge clk);
@@ -157,10 +166,15 @@ module hmb_sched_sva
   assert property (batch_take |-> slot_busy == '0 && weight_used == '0 && !head_pop);
 
   a_batch_queue_front :
-  assert property (batch_take |-> queue_read == '0 && queue_count >= (QUEUE_W + 1)'(batch_count));
+  assert property (batch_take |-> queue_read == '0);
 
-  a_batch_join_position :
-  assert property (batch_join |-> queue_write == QUEUE_W'(batch_count));
+  // A run that waits for its batch starts nothing else, and the pick ends
+  // within its five stages.
+  a_batch_wait_no_start :
+  assert property (batch_wait |-> !head_pop && slot_busy == '0);
+
+  a_batch_wait_bound :
+  assert property (batch_wait |-> ##[0:4] !batch_wait);
 
   a_batch_contiguous :
   assert property ((batch_valid & (batch_valid + 1'b1)) == '0);
@@ -182,6 +196,91 @@ module hmb_sched_sva
       a_batch_ascending :
       assert property (batch_take && batch_valid[k] |-> batch_mem[k] > batch_mem[k-1]);
     end
+  end
+
+  // ===========================================================================
+  // Batch against the queue stream and the spare use table
+  // ===========================================================================
+  // The queue stream after a restart brings the batch memories first, with
+  // the spare counts of their RRF words. Each must equal its batch entry, and
+  // exactly those are dropped once the batch has started.
+  localparam int unsigned STREAM_W = BATCH_CNT_W + 1;
+
+  logic [   STREAM_W-1:0]                  stream_index;
+  logic                                    taken_q;
+  logic [  NUM_SLOTS-1:0]                  taken_valid;
+  logic [  NUM_SLOTS-1:0][   COLLAR_W-1:0] taken_mem;
+  logic [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] taken_rows;
+  logic [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] taken_cols;
+  logic [BATCH_CNT_W-1:0]                  taken_count;
+  logic                                    stream_in_batch;
+  logic                                    stream_checked;
+  logic [   COLLAR_W-1:0]                  expect_mem;
+  logic [SPARE_CNT_W-1:0]                  expect_rows;
+  logic [SPARE_CNT_W-1:0]                  expect_cols;
+  logic [BATCH_CNT_W-1:0]                  count_now;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || discard) begin
+      stream_index <= '0;
+      taken_q      <= 1'b0;
+    end else begin
+      if (return_push && (stream_index < STREAM_W'(NUM_SLOTS))) begin
+        stream_index <= stream_index + 1'b1;
+      end
+      if (batch_take) begin
+        taken_q     <= 1'b1;
+        taken_valid <= batch_valid;
+        taken_mem   <= batch_mem;
+        taken_rows  <= batch_rows;
+        taken_cols  <= batch_cols;
+        taken_count <= batch_count;
+      end
+    end
+  end
+
+  always_comb begin
+    stream_in_batch = 1'b0;
+    expect_mem      = '0;
+    expect_rows     = '0;
+    expect_cols     = '0;
+    for (int k = 0; k < NUM_SLOTS; k++) begin
+      if (stream_index == STREAM_W'(k)) begin
+        stream_in_batch = taken_q ? taken_valid[k] : (batch_ready && batch_valid[k]);
+        expect_mem      = taken_q ? taken_mem[k] : batch_mem[k];
+        expect_rows     = taken_q ? taken_rows[k] : batch_rows[k];
+        expect_cols     = taken_q ? taken_cols[k] : batch_cols[k];
+      end
+    end
+  end
+
+  assign stream_checked = return_push && stream_in_batch;
+  assign count_now      = taken_q ? taken_count : batch_count;
+
+  a_batch_stream_match :
+  assert property (stream_checked |->
+      return_mem == expect_mem && return_rows == expect_rows && return_cols == expect_cols);
+
+  a_batch_drop_exact :
+  assert property (return_push && (taken_q || batch_take) |->
+      drop_now == (stream_index < STREAM_W'(count_now)));
+
+  a_batch_drop_after_take :
+  assert property (drop_now |-> taken_q || batch_take);
+
+  for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_batch_use
+    spare_use_t                   use_k;
+    logic       [SPARE_CNT_W-1:0] rows_k;
+    logic       [SPARE_CNT_W-1:0] cols_k;
+
+    assign use_k  = spare_use[batch_mem[k][MEM_IDX_W-1:0]];
+    assign rows_k = hmb_build_pkg::desc_of(batch_mem[k]).spare_rows;
+    assign cols_k = hmb_build_pkg::desc_of(batch_mem[k]).spare_cols;
+
+    a_batch_spares_table :
+    assert property (batch_ready && batch_valid[k] |->
+        batch_rows[k] == ((rows_k > use_k.rows) ? rows_k - use_k.rows : '0)
+        && batch_cols[k] == ((cols_k > use_k.cols) ? cols_k - use_k.cols : '0));
   end
 
   // Starts of a round are in strictly ascending memory order, batch included.
@@ -278,11 +377,20 @@ bind hmb_sched hmb_sched_sva #(
     .pick_mem     (u_prep.pick_mem),
     .queue_count  (u_prep.queue_count),
     .queue_read   (u_prep.queue_read),
-    .queue_write  (u_prep.queue_write),
     .batch_take   (batch_take),
-    .batch_join   (u_prep.batch_join),
+    .batch_wait   (batch_wait),
+    .batch_ready  (batch_ready),
     .batch_valid  (batch_valid),
     .batch_mem    (batch_mem),
+    .batch_rows   (batch_rows),
+    .batch_cols   (batch_cols),
+    .spare_use    (spare_use),
+    .discard      (u_prep.discard),
+    .return_push  (u_prep.return_push),
+    .return_mem   (u_prep.ready_entry.mem),
+    .return_rows  (u_prep.ready_entry.rows),
+    .return_cols  (u_prep.ready_entry.cols),
+    .drop_now     (u_prep.drop_now),
     .batch_count  (batch_count),
     .batch_weight (batch_weight),
     .diag_run     (diag_cmd && active),

@@ -67,6 +67,8 @@ module hmb_ctrl
   hmb_rrf_if rrf_dist ();
   hmb_rrf_if rrf_sched ();
   hmb_rrf_if rrf_csr ();
+
+  spare_use_t [NUM_COLLARS-1:0] spare_use;
   hmb_fuse_if fuse ();
   hmb_diag_if diag ();
 
@@ -143,15 +145,16 @@ module hmb_ctrl
       .FAIL_LOG_EN(FAIL_LOG_EN),
       .FUSE_EN    (FUSE_EN)
   ) u_sched (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run.sched),
-      .slot  (slot.sched),
-      .report(report.sched),
-      .rrf   (rrf_sched.req_port),
-      .load  (load.sched),
-      .fuse  (fuse.sched),
-      .diag  (diag.sched)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (run.sched),
+      .slot     (slot.sched),
+      .report   (report.sched),
+      .rrf      (rrf_sched.req_port),
+      .load     (load.sched),
+      .fuse     (fuse.sched),
+      .diag     (diag.sched),
+      .spare_use(spare_use)
   );
 
   hmb_seq u_seq (
@@ -214,14 +217,15 @@ module hmb_ctrl
   // Repair storage and distribution
   // ===========================================================================
   hmb_rrf u_rrf (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .fuse  (rrf_fuse.rrf),
-      .ra2   (rrf_ra2.rrf),
-      .rdist (rrf_dist.rrf),
-      .sched (rrf_sched.rrf),
-      .csr   (rrf_csr.rrf),
-      .status(load.rrf)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fuse     (rrf_fuse.rrf),
+      .ra2      (rrf_ra2.rrf),
+      .rdist    (rrf_dist.rrf),
+      .sched    (rrf_sched.rrf),
+      .csr      (rrf_csr.rrf),
+      .status   (load.rrf),
+      .spare_use(spare_use)
   );
 
   hmb_rdist u_rdist (

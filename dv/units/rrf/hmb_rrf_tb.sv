@@ -152,6 +152,9 @@ module hmb_rrf_tb
   assign chain_shift = chain.shift;
   assign chain_repair_done = chain.repair_done;
 
+  // spare use table, checked by the bound assertions
+  spare_use_t [NUM_COLLARS-1:0] spare_use;
+
   // ===========================================================================
   // Units under test
   // ===========================================================================
@@ -162,8 +165,9 @@ module hmb_rrf_tb
       .ra2   (ra2_port),
       .rdist (rdist_port),
       .sched (sched_port),
-      .csr   (csr_port),
-      .status(load)
+      .csr      (csr_port),
+      .status   (load),
+      .spare_use(spare_use)
   );
 
   hmb_fuse u_fuse (
