@@ -7,13 +7,8 @@ the coverage report accepts its failed runs."""
 
 import pytest
 
-ENABLE_LAST = ("the first batch is prepared one memory per cycle after the ENABLE write, "
-               "so with CMD right after it four of the eight memories take 18 to 21 "
-               "cycles of March C overhead, over the 16 of interface 6.5")
-
-KNOWN_FAILURES = {
-    "worst_pairs_enable_last": ENABLE_LAST,
-}
+# No case is known to fail today.
+KNOWN_FAILURES = {}
 
 
 def reason(case):
