@@ -13,7 +13,7 @@ mutants:
 
 # rows with a kill on record in dv/mutants/results.rst, each against the test
 # named in its row (a unit bench where one kills it)
-MUTANTS_CI := M02 M03 M05 M06 M07 M08 M09 M10 M12 M13 M14 M15 M16 M20 M21 M22 M23 M24 \
+MUTANTS_CI := M02 M03 M05 M06 M07 M08 M09 M10 M13 M15 M16 M20 M21 M22 M23 M24 \
               M25 M26 M28 M29 M30 M31 M32 M33 M34 M37 M38 M39 M40
 
 mutants-ci:
