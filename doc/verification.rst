@@ -843,8 +843,10 @@ given.
      - The 11 pairs of read latency and distance that no collar of the test
        build has
      - DIAG runs on the test build, whose descriptor table holds 10 of the 21
-       pairs. The load build, which has every pair, has no SRAM models. The
-       bins are computed from the table, so a pair added to it returns.
+       pairs. The sweep build has every pair, but its 256-collar model runs
+       only under ``make test-load``, outside the regression and its
+       coverage. The bins are computed from the table, so a pair added to it
+       returns.
    * - ``diag.scenario.kind_x_n``
      - ``design_review`` with STOP_N above 96
      - The review case places its fails in up(r0,w1) of March C with
