@@ -61,6 +61,18 @@ module hmb_sched_batch
     end
   endfunction
 
+  // Memories whose index has bit k set, one mask per index bit
+  function automatic logic [COLLAR_W-1:0][PAD_W-1:0] index_masks();
+    index_masks = '0;
+    for (int m = 0; m < PAD_W; m++) begin
+      for (int k = 0; k < COLLAR_W; k++) begin
+        index_masks[k][m] = ((m >> k) & 1) != 0;
+      end
+    end
+  endfunction
+
+  localparam logic [COLLAR_W-1:0][PAD_W-1:0] INDEX_BITS = index_masks();
+
   function automatic therm_t therm_inc(therm_t a);
     therm_inc = (a << 1) | therm_t'(1);
   endfunction
@@ -157,28 +169,35 @@ module hmb_sched_batch
   // Stage 2: rank of every memory
   // ===========================================================================
   // Memory i is batch candidate r when it is enabled and exactly r enabled
-  // memories lie below it.
+  // memories lie below it. The ranks are generate blocks and the index is an
+  // OR per bit, so no procedural loop runs over every memory.
+  logic [NUM_SLOTS-1:0][   PAD_W-1:0] hit;
   logic [NUM_SLOTS-1:0]               pick_found_d;
   logic [NUM_SLOTS-1:0][COLLAR_W-1:0] pick_mem_d;
   logic [NUM_SLOTS-1:0]               pick_found_q;
   logic [NUM_SLOTS-1:0][COLLAR_W-1:0] pick_mem_q;
 
-  always_comb begin
-    therm_t rank;
-    logic   hit;
-    pick_found_d = '0;
-    pick_mem_d   = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
-      for (int b = 0; b < GROUP_BITS; b++) begin
-        rank = therm_add(base_q[g], local_q[g][b]);
-        for (int r = 0; r < NUM_SLOTS; r++) begin
-          hit = mask_q[g][b] && !rank[r] && ((r == 0) || rank[(r>0)?r-1 : 0]);
-          if (hit) begin
-            pick_found_d[r] = 1'b1;
-            pick_mem_d[r]   = pick_mem_d[r] | COLLAR_W'(g * GROUP_BITS + b);
-          end
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_rank_group
+    for (genvar b = 0; b < GROUP_BITS; b++) begin : g_rank_bit
+      therm_t rank;
+
+      assign rank = therm_add(base_q[g], local_q[g][b]);
+
+      for (genvar r = 0; r < NUM_SLOTS; r++) begin : g_rank
+        if (r == 0) begin : g_first
+          assign hit[r][g*GROUP_BITS+b] = mask_q[g][b] && !rank[0];
+        end else begin : g_next
+          assign hit[r][g*GROUP_BITS+b] = mask_q[g][b] && !rank[r] && rank[r-1];
         end
       end
+    end
+  end
+
+  for (genvar r = 0; r < NUM_SLOTS; r++) begin : g_pick
+    assign pick_found_d[r] = |hit[r];
+
+    for (genvar k = 0; k < COLLAR_W; k++) begin : g_index_bit
+      assign pick_mem_d[r][k] = |(hit[r] & INDEX_BITS[k]);
     end
   end
 
