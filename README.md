@@ -236,6 +236,7 @@ listed in `dv/tests/known_issues.py`, run in every `make test` and reported
 there as an expected failure. No case is listed in this release.
 
 - The full build has no synthesis figures. `make synth-full` read the design in 19:47 at 4.23 GB, before the collar geometry parameter, so its 256 collars stayed 256 modules. It was stopped after about 25 minutes of mapping, when the machine's free memory fell below what a layout run beside it needed. The full build therefore has no cell count, unit table, test bus flop count or timing, and its expected risks (the first-batch pick and ENABLE handling over 256 memories, the spare count table, the test bus root merge, the repair register file and distribution over 256 words, the fuse merge) are untimed.
+- The first-batch pick and the spare count table have not been synthesized in any build. The budget stage of the pick adds the weights of up to eight candidates and compares each running sum with BUDGET in one cycle, which may not fit 2.083 ns and may need a stage of its own.
 - No synthesis has been run with the collar geometry parameter. A Yosys run of the flow's collar merge on the elaborated design, outside the make targets, gave 15 collar modules for the 15 geometries of the pnr build and 22 for the 22 of the full build.
 - The pnr build misses 2.083 ns before placement by 467 ps on 3 endpoints (TNS -1,162 ps) in `make synth-pnr`. The paths start at `out_valid_q` of the slot 0 address generator and end at a fail log macro data pin and at two RA1 slice 0 flops, 2 or 3 cells deep, so the unbuffered fan-out of that flop is the likely cause. It has not been fixed.
 - The area audit of the sequencer with its generators, the distribution and the collars has not been done beyond the macro mapping.
