@@ -14,18 +14,19 @@ prep -top hmb_rrf_eqy
 flatten
 memory -nomap
 
-# The enable and write enable registers of the RAM stay unmatched, so that
-# their reset values and the cycle that follows reset are proved inside one
-# partition instead of being taken as equal inputs.
+# The write enable of the RAM stays unmatched, so that its reset value is
+# judged only in the cycles in which the RAM is enabled.
 [match *]
-gold-nomatch u_rrf.access_en
 gold-nomatch u_rrf.access_we
-gold-nomatch u_rrf.u_ram.en
 gold-nomatch u_rrf.u_ram.we
-gate-nomatch u_rrf.access_en
 gate-nomatch u_rrf.access_we
-gate-nomatch u_rrf.u_ram.en
 gate-nomatch u_rrf.u_ram.we
+
+# One partition for the whole file. Every matched net is then proved equal
+# in each cycle and taken as equal in the cycles before, so the proof needs
+# no cut through the arbiter.
+[collect *]
+group *
 
 [strategy sat]
 use sat

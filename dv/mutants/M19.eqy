@@ -15,17 +15,21 @@ flatten
 # the descriptor and header tables become logic, since sby takes no ROM here
 memory
 
-# The shift and head registers stay unmatched, so that the head is proved
-# equal in every cycle in which the chain shifts.
+# The head registers stay unmatched, so that the head is proved equal in
+# every cycle in which the chain shifts.
 [match *]
-gold-nomatch shift
-gold-nomatch head
-gold-nomatch *.u_chain.shift
+gold-nomatch *.head
 gold-nomatch *.u_chain.head
-gate-nomatch shift
-gate-nomatch head
-gate-nomatch *.u_chain.shift
+gate-nomatch *.head
 gate-nomatch *.u_chain.head
+
+# One partition for each streamer, which holds its shift register with the
+# head. A split at the shift register would leave shift free in reset.
+[collect *]
+group g_chain?0?.*
+group g_chain?1?.*
+group g_chain?2?.*
+group g_chain?3?.*
 
 [strategy sat]
 use sat

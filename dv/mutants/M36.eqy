@@ -14,20 +14,19 @@ prep -top hmb_flog_eqy
 flatten
 memory -nomap
 
-# The read valid and read hold registers and the raw read data stay
-# unmatched, so that the hold bit is proved equal in every cycle in which the
-# read data is taken.
+# The read hold register and the raw read data stay unmatched, so that the
+# hold bit is proved equal in every cycle in which the read data is taken.
 [match *]
-gold-nomatch *rd_valid
-gold-nomatch *rd_valid_q
 gold-nomatch *rd_held_q
 gold-nomatch diag.rd_data
 gold-nomatch *.diag.rd_data
-gate-nomatch *rd_valid
-gate-nomatch *rd_valid_q
 gate-nomatch *rd_held_q
 gate-nomatch diag.rd_data
 gate-nomatch *.diag.rd_data
+
+# one partition for the whole log instead of one per net
+[collect *]
+group *
 
 [strategy sat]
 use sat

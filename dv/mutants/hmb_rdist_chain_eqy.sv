@@ -23,13 +23,17 @@ module hmb_rdist_chain_eqy
 
   // Collar image registers and the tail sample take the head only while the
   // chain shifts, so the chain pins are compared as the bit shifted in.
-  logic [NUM_CHAINS-1:0] shift;
-  logic [NUM_CHAINS-1:0] head;
-
-  assign shift_one  = shift & head;
-  assign shift_zero = shift & ~head;
-
   for (genvar k = 0; k < NUM_CHAINS; k++) begin : g_chain
+    logic shift;
+    logic head;
+    logic one;
+    logic zero;
+
+    assign one           = shift & head;
+    assign zero          = shift & ~head;
+    assign shift_one[k]  = one;
+    assign shift_zero[k] = zero;
+
     hmb_rdist_chain #(
         .CHAIN(k)
     ) u_chain (
@@ -43,8 +47,8 @@ module hmb_rdist_chain_eqy
         .fetch_take(fetch_take[k]),
         .word_valid(word_valid[k]),
         .word      (word),
-        .shift     (shift[k]),
-        .head      (head[k]),
+        .shift     (shift),
+        .head      (head),
         .tail      (tail[k])
     );
   end
