@@ -8,57 +8,55 @@
 read_slang reduced/hmb_pkg.sv reduced/hmb_build_pkg.sv gold/rtl/if/hmb_slot_if.sv gold/rtl/if/hmb_fault_if.sv gold/rtl/if/hmb_report_if.sv gold/rtl/if/hmb_rrf_if.sv reduced/hmb_ra2_pkg.sv gold/rtl/ra2/hmb_ra2_eval.sv gold/rtl/ra2/hmb_ra2_wb.sv gold/rtl/ra2/hmb_ra2.sv gold/dv/mutants/hmb_ra2_eqy.sv --top hmb_ra2_eqy
 
 [gate]
-read_slang reduced/hmb_pkg.sv reduced/hmb_build_pkg.sv gate/rtl/if/hmb_slot_if.sv gate/rtl/if/hmb_fault_if.sv gate/rtl/if/hmb_report_if.sv gate/rtl/if/hmb_rrf_if.sv reduced/hmb_ra2_pkg.sv gate/rtl/ra2/hmb_ra2_eval.sv gate/rtl/ra2/hmb_ra2_wb.sv gate/rtl/ra2/hmb_ra2.sv gold/dv/mutants/hmb_ra2_eqy.sv --top hmb_ra2_eqy
+read_slang -D HMB_EQY_GATE reduced/hmb_pkg.sv reduced/hmb_build_pkg.sv gate/rtl/if/hmb_slot_if.sv gate/rtl/if/hmb_fault_if.sv gate/rtl/if/hmb_report_if.sv gate/rtl/if/hmb_rrf_if.sv reduced/hmb_ra2_pkg.sv gate/rtl/ra2/hmb_ra2_eval.sv gate/rtl/ra2/hmb_ra2_wb.sv gate/rtl/ra2/hmb_ra2.sv gold/dv/mutants/hmb_ra2_eqy.sv --top hmb_ra2_eqy
 
 [script]
 prep -top hmb_ra2_eqy
 flatten
 memory
 
-# The searched flag, the solver state and every net built from either stay
-# unmatched, so that the flag is judged only in the states that read it and
-# no partition takes a net of the solver state as a free input. The flag can
-# differ in the idle state for any number of cycles, so the last strategy is
-# PDR.
+# The search flag, the search limit and every net built from them stay
+# unmatched, and so do the emit registers, which keep a stale search result
+# after a job without a search. The probes of hmb_ra2_eqy.sv are matched in
+# their place.
 [match *]
-gold-nomatch *searched
-gold-nomatch *solve_state
-gold-nomatch *verdict
-gold-nomatch *solvable
-gold-nomatch *result_valid
-gold-nomatch *solve_free
-gold-nomatch *take_en
-gold-nomatch *take_vec
-gold-nomatch *released_vec
-gold-nomatch *search_start
-gold-nomatch *search_stop
-gold-nomatch *u_wb.job_valid
-gold-nomatch *u_eval.start
-gold-nomatch *u_eval.stop
-gate-nomatch *searched
-gate-nomatch *solve_state
-gate-nomatch *verdict
-gate-nomatch *solvable
-gate-nomatch *result_valid
-gate-nomatch *solve_free
-gate-nomatch *take_en
-gate-nomatch *take_vec
-gate-nomatch *released_vec
-gate-nomatch *search_start
-gate-nomatch *search_stop
-gate-nomatch *u_wb.job_valid
-gate-nomatch *u_eval.start
-gate-nomatch *u_eval.stop
+gold-nomatch u_ra2.searched
+gold-nomatch u_ra2.search_limit
+gold-nomatch u_ra2.g_eval*.u_eval.limit
+gold-nomatch u_ra2.g_eval*.u_eval.give_up
+gold-nomatch u_ra2.verdict
+gold-nomatch u_ra2.solvable
+gold-nomatch u_ra2.emit_search
+gold-nomatch u_ra2.emit_col_cells
+gold-nomatch u_ra2.emit_from_search
+gold-nomatch u_ra2.emit_pick
+gold-nomatch u_ra2.emit_col
+gold-nomatch u_ra2.emit_done
+gold-nomatch u_ra2.emit_row
+gold-nomatch u_ra2.emit_io
+gold-nomatch u_ra2.single_rows_left
+gold-nomatch u_ra2.\$*
+gate-nomatch u_ra2.searched
+gate-nomatch u_ra2.search_limit
+gate-nomatch u_ra2.g_eval*.u_eval.limit
+gate-nomatch u_ra2.g_eval*.u_eval.give_up
+gate-nomatch u_ra2.verdict
+gate-nomatch u_ra2.solvable
+gate-nomatch u_ra2.emit_search
+gate-nomatch u_ra2.emit_col_cells
+gate-nomatch u_ra2.emit_from_search
+gate-nomatch u_ra2.emit_pick
+gate-nomatch u_ra2.emit_col
+gate-nomatch u_ra2.emit_done
+gate-nomatch u_ra2.emit_row
+gate-nomatch u_ra2.emit_io
+gate-nomatch u_ra2.single_rows_left
+gate-nomatch u_ra2.\$*
+
+# one partition for the whole unit instead of one per net
+[collect *]
+group *
 
 [strategy sat]
 use sat
 depth 4
-
-[strategy sby]
-use sby
-depth 4
-engine smtbmc yices
-
-[strategy pdr]
-use sby
-engine abc pdr
