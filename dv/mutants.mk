@@ -20,7 +20,7 @@ mutants-ci:
 	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANTS_CI)
 
 # survivors with an eqy script, proved without running their tests
-MUTANT_PROOFS := M17 M18 M19 M36 M47 M49 M50
+MUTANT_PROOFS := M04 M17 M18 M19 M36 M47
 
 mutants-proofs:
 	$(PYTHON) dv/mutants/run.py --prove $(MUTANT_PROOFS)
