@@ -15,10 +15,10 @@ prep -top hmb_ra2_eqy
 flatten
 memory
 
-# The search flag, the search limit and every net built from them stay
-# unmatched, and so do the emit registers, which keep a stale search result
-# after a job without a search. The probes of hmb_ra2_eqy.sv are matched in
-# their place.
+# The search flag, the search limit, the emit registers loaded from the flag
+# and every net built from them stay unmatched. The block temporaries
+# (u_ra2.$N) go with them, because those of the line emission are built from
+# the emit registers. The probes of hmb_ra2_eqy.sv are matched in their place.
 [match *]
 gold-nomatch u_ra2.searched
 gold-nomatch u_ra2.search_limit

@@ -27,14 +27,14 @@ module hmb_ra2_eqy
     output rrf_word_t                                  rrf_wdata,
 
     // solver probes
-    output logic                                       probe_busy,
-    output logic                                       probe_search,
-    output logic         [   STEP_W-1:0]               probe_limit,
-    output mem_status_e                                probe_verdict,
-    output logic                                       probe_merge,
-    output logic         [STORE_DEPTH-1:0]             probe_emit_search,
-    output logic         [STORE_DEPTH-1:0]             probe_emit_cols,
-    output logic         [SPARE_CNT_W-1:0]             probe_emit_rows
+    output logic                          probe_busy,
+    output logic                          probe_search,
+    output logic        [     STEP_W-1:0] probe_limit,
+    output mem_status_e                   probe_verdict,
+    output logic                          probe_merge,
+    output logic        [STORE_DEPTH-1:0] probe_emit_search,
+    output logic        [STORE_DEPTH-1:0] probe_emit_cols,
+    output logic        [SPARE_CNT_W-1:0] probe_emit_rows
 );
 
   hmb_slot_if #(.NUM_SLOTS(NUM_SLOTS)) slot ();
@@ -69,6 +69,7 @@ module hmb_ra2_eqy
   // left unmatched by the RA2 scripts. Each probe shows one of them only in the
   // states that read it, and is matched, so that the proof carries the fact
   // from cycle to cycle without a cut through the solver state.
+
   // The state codes are copied from hmb_ra2, whose state type is local to the
   // module and cannot be named from here.
   localparam logic [2:0] SEARCH = 3'd2;
