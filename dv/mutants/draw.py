@@ -158,9 +158,9 @@ CATCHER = {
     "fuse": STORAGE,
     "flog": "dv/units/seq/test_seq.py::test_seq",
     "tap": "dv/tests/test_tap.py::test_tap[tap_registers]",
-    # the lines drawn in the RAM wrappers map them to register file macros
-    "hmb_ram_1rw.sv": "dv/units/rrf/test_rrf.py::test_rrf_ram_macros",
-    "hmb_ram_1r1w.sv": "dv/units/seq/test_seq.py::test_seq_ram_macros",
+    # the RAM wrapper bench takes every tile class of both wrappers
+    "hmb_ram_1rw.sv": "dv/units/ram/test_ram.py::test_ram[macros]",
+    "hmb_ram_1r1w.sv": "dv/units/ram/test_ram.py::test_ram[macros]",
     "hmb_sync.sv": "dv/tests/test_tap.py::test_tap[tap_registers]",
 }
 
