@@ -21,8 +21,9 @@ module hmb_pnr_rrf
     output logic      [RRF_PORTS-1:0]               rvalid,
     output rrf_word_t [RRF_PORTS-1:0]               rdata,
 
-    // clear pass status
-    output logic rrf_ready
+    // clear pass status and spare use of every collar
+    output logic                         rrf_ready,
+    output spare_use_t [NUM_COLLARS-1:0] spare_use
 );
 
   hmb_rrf_if fuse ();
@@ -80,14 +81,15 @@ module hmb_pnr_rrf
   assign rrf_ready   = status.rrf_ready;
 
   hmb_rrf u_rrf (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .fuse  (fuse.rrf),
-      .ra2   (ra2.rrf),
-      .rdist (rdist.rrf),
-      .sched (sched.rrf),
-      .csr   (csr.rrf),
-      .status(status.rrf)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fuse     (fuse.rrf),
+      .ra2      (ra2.rrf),
+      .rdist    (rdist.rrf),
+      .sched    (sched.rrf),
+      .csr      (csr.rrf),
+      .status   (status.rrf),
+      .spare_use(spare_use)
   );
 
 endmodule

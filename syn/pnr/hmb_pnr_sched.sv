@@ -57,6 +57,9 @@ module hmb_pnr_sched
     input  logic                     rrf_rvalid,
     input  rrf_word_t                rrf_rdata,
 
+    // spare use of every collar
+    input spare_use_t [NUM_COLLARS-1:0] spare_use,
+
     // chain load
     output logic load_req,
     input  logic load_busy,
@@ -161,15 +164,16 @@ module hmb_pnr_sched
       .FAIL_LOG_EN(1'b1),
       .FUSE_EN    (1'b1)
   ) u_sched (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .run   (run.sched),
-      .slot  (slot.sched),
-      .report(report.sched),
-      .rrf   (rrf.req_port),
-      .load  (load.sched),
-      .fuse  (fuse.sched),
-      .diag  (diag.sched)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .run      (run.sched),
+      .slot     (slot.sched),
+      .report   (report.sched),
+      .rrf      (rrf.req_port),
+      .load     (load.sched),
+      .fuse     (fuse.sched),
+      .diag     (diag.sched),
+      .spare_use(spare_use)
   );
 
 endmodule
