@@ -47,3 +47,47 @@ $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
 		--read-log $(SYNTH_DIR)/logs/asap7/hmb_$*/base/1_1_yosys_canonicalize.log \
 		--synth-log $(SYNTH_DIR)/logs/asap7/hmb_$*/base/1_2_yosys.log \
 		> $(SYNTH_OUT)/summary.txt
+
+# -----------------------------------------------------------------------------
+# One layout unit of a chosen build
+# -----------------------------------------------------------------------------
+# The unit's wrapper and configuration come from syn/pnr/, and HMB_SYNTH on the
+# flow's command line replaces the pnr file list that the configuration sets.
+SYNTH_UNIT     ?= sched
+SYNTH_BUILD    ?= full
+SYNTH_UNIT_OUT  = $(SYNTH_DIR)/unit_$(SYNTH_BUILD)/$(SYNTH_UNIT)
+
+SYNTH_UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
+	HMB_ROOT=$(CURDIR) \
+	HMB_UNIT=$(SYNTH_UNIT) \
+	HMB_SYNTH=$(SYNTH_BUILD) \
+	WORK_HOME=$(abspath $(SYNTH_DIR)/unit_$(SYNTH_BUILD)) \
+	NUM_CORES=$(SYNTH_CORES)
+
+.PHONY: synth-unit
+
+synth-unit:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+	@mkdir -p $(SYNTH_UNIT_OUT)
+	@echo "synth-unit $(SYNTH_UNIT) $(SYNTH_BUILD): netlist"
+	@TMPDIR=/tmp /usr/bin/time -v -o $(SYNTH_UNIT_OUT)/synth_time.txt \
+		$(SYNTH_UNIT_FLOW) synth > $(SYNTH_UNIT_OUT)/flow.log 2>&1 \
+		|| (tail -n 30 $(SYNTH_UNIT_OUT)/flow.log; exit 1)
+	@echo "synth-unit $(SYNTH_UNIT) $(SYNTH_BUILD): timing"
+	@HMB_TIMING_REPORT=$(abspath $(SYNTH_UNIT_OUT))/timing.txt \
+		/usr/bin/time -v -o $(SYNTH_UNIT_OUT)/timing_time.txt $(SYNTH_UNIT_FLOW) run \
+		RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hmb_timing \
+		> $(SYNTH_UNIT_OUT)/timing.log 2>&1 \
+		|| (tail -n 30 $(SYNTH_UNIT_OUT)/timing.log; exit 1)
+	@awk '/^=== design hierarchy ===/ { top = 1 } \
+		top && $$3 == "cells" { cells = $$1 } \
+		top && $$3 ~ /DFF/ { flops += $$1 } \
+		top && $$3 ~ /^fake/ { macros += $$1 } \
+		top && /^ *Chip area for top module/ { area = $$NF } \
+		END { if (cells == "" || area == "") { print "no design totals" > "/dev/stderr"; exit 1 } \
+		      printf "cells %d\nflops %d\nmacros %d\narea %.1f\n", cells, flops, macros, area }' \
+		$(SYNTH_DIR)/unit_$(SYNTH_BUILD)/reports/asap7/hmb_pnr_$(SYNTH_UNIT)/base/synth_stat.txt \
+		> $(SYNTH_UNIT_OUT)/summary.txt
+	@cat $(SYNTH_UNIT_OUT)/timing.txt >> $(SYNTH_UNIT_OUT)/summary.txt
+	@cat $(SYNTH_UNIT_OUT)/summary.txt
