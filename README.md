@@ -200,7 +200,58 @@ The cells and flops of each unit in that run are given below.
 | fuse | 6,081 | 1,149 | 880 | +1,011 ps |
 | fail log | 497 | 50 | 885 | +1,410 ps |
 
-The full build (256 collars, 8 slots) has no figures, see the known issues.
+### Full build
+
+The full build (256 collars, 8 slots) is too large for one flat run, so its
+units are synthesized and timed one at a time by
+`make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full`. The target takes the
+unit's layout wrapper and the configuration of `make pnr` (`syn/pnr/`), with
+the file list of the chosen build in place of the pnr list, and times the
+netlist with `syn/timing.tcl` as above. Every wrapper port carries the 625 ps
+port delay of the SDC, so a path from an input port to an output port has
+833 ps. The figures below were given by that target for the five units
+whose logic grows with the collar and slot counts, with two cores each on a
+machine shared with other builds.
+
+| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack | Worst register path slack | Run time, synthesis and timing |
+|---|---|---|---|---|---|---|---|
+| scheduler | 53,898 | 6,925 | 0 | 7,075 | +366 ps | +803 ps | 582 s, 49 s |
+| test bus | 462,130 | 140,272 | 0 | 88,997 | +1,127 ps | +1,419 ps | 1,693 s, 4,951 s |
+| repair register file | 3,557 | 169 | 4 | 1,804 | +587 ps | +1,613 ps | 45 s, 21 s |
+| distribution | 11,664 | 2,218 | 0 | 1,642 | +1,070 ps | +1,422 ps | 139 s, 22 s |
+| fuse | 6,123 | 1,155 | 0 | 883 | +874 ps | +1,397 ps | 81 s, 17 s |
+
+No endpoint of the five units fails at 2.083 ns. The worst path and the
+worst register-to-register path of each unit are given below, with their
+depth in cells.
+
+| Unit | Worst path | Worst register-to-register path |
+|---|---|---|
+| scheduler | `run_budget[0]` to `rrf_req`, 12 | `cand_desc_q` to `batch_mask` in the budget stage of the first-batch pick, 23 |
+| test bus | `hop_fail` of a collar to `merge_data_q` of its leaf, 7 | `branch_cmd_ctrl` of a leaf branch stage to `follow_q`, 12 |
+| repair register file | `addr[7]` to `gnt[0]`, 6 | `clear_addr` to `access_addr`, 10 |
+| distribution | `fuse_sensed` to `stored_crc` of chain 3, 9 | `field_index` to `image_crc` of chain 1, 13 |
+| fuse | `efuse_rdata[7]` to `zero_count` of the sense, 13 | `record` to `bits_left` of the programmer, 13 |
+
+The budget stage of the first-batch pick, which adds the weights of up to
+eight candidates and compares each running sum with BUDGET in one cycle,
+is the worst register path of the scheduler and keeps 803 ps of slack, so
+it stays a single stage. Most of the test bus flops hold the fail words that
+return on the eight slot lanes through the branch, merge and hop stages of
+the 16 leaves (122,832 of the 140,272). The timing step of the test bus
+took 82 minutes, most of it in the arrival search from the wrapper's 41,186
+input ports, most of them the hop ports of the 256 collars.
+
+The scheduler and repair register file wrappers have no port for the spare
+use table (`spare_use`), which `hmb_sched` reads and `hmb_rrf` drives.
+Synthesis ties the scheduler's input to zero and drops the table, whose
+output is left open, so the spare count lookup of the first-batch pick and
+the table itself are not in the figures above. `make pnr-lint` stops on the
+same missing pin.
+
+The collars, the sequencer with its generators, the RA1 slices, RA2, the
+fail log, the access unit and the top-level glue of the full build have not
+been synthesized, and `make synth-full` has not completed.
 
 ## Place and Route
 
