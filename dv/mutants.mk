@@ -3,24 +3,28 @@
 # =============================================================================
 
 PYTHON       ?= python3
+BUILD_DIR    ?= build
 MUTANT_JOBS  ?= 2
+MUTANT_RUN    = HMB_BUILD=$(abspath $(BUILD_DIR)) $(PYTHON) dv/mutants/run.py
 
-.PHONY: mutants mutants-ci mutants-proofs
+.PHONY: mutants mutants-text mutants-proofs
 
-# every row of the table, each a deliberate test bug against its own test
+# -----------------------------------------------------------------------------
+# Whole table
+# -----------------------------------------------------------------------------
+# Rows behind the runtime selector share one build per test model
 mutants:
-	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS)
+	$(MUTANT_RUN) -j $(MUTANT_JOBS)
 
-# rows with a kill on record in dv/mutants/results.rst, each against the test
-# named in its row (a unit bench where one kills it)
-MUTANTS_CI := M02 M03 M05 M06 M07 M08 M09 M10 M13 M15 M16 M20 M21 M22 M23 M24 \
-              M25 M26 M28 M29 M30 M31 M32 M33 M34 M37 M38 M39 M40
+# every row in a copy of its own, to compare with the switched run
+mutants-text:
+	$(MUTANT_RUN) -j $(MUTANT_JOBS) --text
 
-mutants-ci:
-	$(PYTHON) dv/mutants/run.py -j $(MUTANT_JOBS) $(MUTANTS_CI)
-
+# -----------------------------------------------------------------------------
+# Proofs
+# -----------------------------------------------------------------------------
 # survivors with an eqy script, proved without running their tests
 MUTANT_PROOFS := M17 M18 M19 M36 M47 M49 M50
 
 mutants-proofs:
-	$(PYTHON) dv/mutants/run.py --prove $(MUTANT_PROOFS)
+	$(MUTANT_RUN) --prove $(MUTANT_PROOFS)

@@ -1,16 +1,17 @@
 #!/usr/bin/env python3
 # =============================================================================
-# run.py : applies each mutant to a copy and runs its test
+# run.py : runs the mutant table against its tests
 # =============================================================================
 """Run the mutants of dv/mutants/mutants.csv.
 
-The row tests first run on an unmutated copy of the checkout. Once a test has
-passed there, each mutant of its rows is applied to a copy of its own and the
-test runs there, starting from copies of the unmutated models, so that only
-the C++ files the change reached are compiled again. A failing test kills the
-mutant. A test that fails on the unmutated copy kills nothing, and its rows are
-not run. A survivor with an eqy script is then proved against the unmutated
-copy.
+Every row that can be a runtime switch goes into one mutated copy of the
+checkout behind the selector of switch.py, so that each test model is built
+once for the whole table. The row tests first run on that copy with
+selector 0, and a test that fails there kills nothing. Each row then runs
+its test with its own selector. A row that cannot be switched gets a copy of
+its own with the row applied as text, built from the models of the switched
+copy. A failing test kills the row. A survivor with an eqy script is proved
+against an unmutated copy, and a survivor listed in waivers.csv is waived.
 """
 
 import argparse
@@ -31,23 +32,38 @@ import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.csv"
+WAIVERS = ROOT / "dv" / "mutants" / "waivers.csv"
 BUILD = pathlib.Path(os.environ.get("HMB_BUILD", ROOT / "build")).resolve()
 WORK = BUILD / "mutants"
 
-# A model per mutant. Verilator -O0 converts in a third of the time, but it
-# keeps a class per module, and a changed module header then recompiles every
-# file through the precompiled header. The C++ compiler keeps -O1, because a
-# mutant that hangs runs its test up to the watchdog.
+sys.path.insert(0, str(ROOT / "dv" / "mutants"))
+import switch  # noqa: E402
+
+# Verilator -O0 converts in a third of the time, but it keeps a class per
+# module, and a changed module header then recompiles every file of a
+# textual copy through the precompiled header. The C++ compiler keeps -O1,
+# because a mutant that hangs runs its test up to the watchdog.
 VERILATOR_OPT = "-O1"
 COMPILER_OPT = "-O1"
 
-# Objects are cached by content across copies and runs, so the baseline
-# models of a second run and every unchanged file are cache hits
+# Objects are cached by content across copies and runs, so the models of a
+# second run and every unchanged file of a textual copy are cache hits
 CCACHE_DIR = BUILD / "ccache"
 CCACHE_SLOPPINESS = "pch_defines,time_macros,include_file_mtime,include_file_ctime"
 
-VERDICTS = ("killed", "equivalent", "survived", "build error", "time-out", "test error",
-            "line gone", "baseline fails")
+# Verdicts and the count each one goes to
+COUNTS = {
+    "killed":         "killed",
+    "equivalent":     "proved equivalent (eqy)",
+    "waived":         "survived and waived",
+    "survived":       "survived and open",
+    "build error":    "no verdict",
+    "time-out":       "no verdict",
+    "test error":     "no verdict",
+    "baseline fails": "no verdict",
+    "line gone":      "no verdict",
+}
+PASSING = ("killed", "equivalent", "waived")
 
 # Equivalence proofs of survivors, one eqy script per row (M17.eqy)
 PROOFS = ROOT / "dv" / "mutants"
@@ -113,8 +129,14 @@ def apply(copy, row, number):
     path.write_text("\n".join(lines))
 
 
+def load_waivers():
+    with WAIVERS.open() as handle:
+        return {row["id"] for row in csv.DictReader(line for line in handle
+                                                    if not line.startswith("#"))}
+
+
 # =============================================================================
-# Runs
+# Copies
 # =============================================================================
 def fresh_copy(name, source=ROOT):
     """A copy without version control, caches and the build folder."""
@@ -132,18 +154,41 @@ def fresh_copy(name, source=ROOT):
     return copy
 
 
-def environment(copy, seed=None):
+def switched_copy(rows, located):
+    """The copy with every switchable row behind its selector; returns the
+    copy and id -> reason for the rows left to textual copies."""
+    copy = fresh_copy("switched")
+    outcome = switch.switch(copy, [(row, located[row["id"]]) for row in rows])
+    with (WORK / "switched.csv").open("w") as handle:
+        handle.write("id,selector,form\n")
+        for row in rows:
+            reason = outcome[row["id"]]
+            handle.write("%s,%d,%s\n" % (row["id"], switch.number(row),
+                                         "switch" if reason is None else "text: " + reason))
+    return copy, {key: reason for key, reason in outcome.items() if reason is not None}
+
+
+# =============================================================================
+# Runs
+# =============================================================================
+def environment(copy, seed=None, selector=None):
     env = dict(os.environ)
     # A wide terminal keeps the exception name whole in pytest's summary lines
     env.update(HMB_BUILD=str(copy / "build"), HMB_VERILATOR_OPT=VERILATOR_OPT,
                HMB_COMPILER_OPT=COMPILER_OPT, PYTHONDONTWRITEBYTECODE="1", COLUMNS="400")
+    env.setdefault("HMB_COVERAGE", "0")
     if shutil.which("ccache"):
         env.update(OBJCACHE="ccache", CCACHE_BASEDIR=str(WORK), CCACHE_NOHASHDIR="1",
                    CCACHE_SLOPPINESS=CCACHE_SLOPPINESS, CCACHE_MAXSIZE="10G")
         env.setdefault("CCACHE_DIR", str(CCACHE_DIR))
-    env.pop("HMB_MODEL_SEED", None)
+    for name in ("HMB_MODEL_SEED", "HMB_PLUSARGS", "HMB_RUN_TAG"):
+        env.pop(name, None)
     if seed:
         env["HMB_MODEL_SEED"] = str(seed)
+    # Rows of one test share its model and differ in their run folders
+    if selector:
+        env.update(HMB_PLUSARGS="+%s=%d" % (switch.PLUSARG, selector),
+                   HMB_RUN_TAG="_mutant%d" % selector)
     return env
 
 
@@ -161,16 +206,15 @@ def stop(number, frame):
     os._exit(128 + number)
 
 
-def pytest(copy, tests, timeout, seed=None):
+def pytest(copy, tests, timeout, env, first_failure=False):
     """pytest in a copy: (exit status, output), status None on time-out. The
     whole process group goes on a time-out."""
     command = [sys.executable, "-m", "pytest", "-p", "no:cacheprovider", "-p", "no:xdist",
-               "-q", "-rA", *tests]
+               "-q", "-rA", *(["-x"] if first_failure else []), *tests]
     if STOPPING.is_set():
         return None, "stopped\n"
-    process = subprocess.Popen(command, cwd=copy, env=environment(copy, seed),
-                               stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                               start_new_session=True)
+    process = subprocess.Popen(command, cwd=copy, env=env, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True, start_new_session=True)
     RUNNING.add(process)
     try:
         output, _ = process.communicate(timeout=timeout)
@@ -194,12 +238,16 @@ def build_failed(copy):
     return sorted((copy / "build" / "sim" / "models").glob("*/failed"))
 
 
-def baseline(tests, timeout):
-    """Every row test once on the unmutated copy; yields (test, passed) in the
-    order the tests finish."""
-    copy = fresh_copy("baseline")
+def slug(test):
+    return "".join(char if char.isalnum() else "_" for char in test.split("/")[-1])
+
+
+def baseline(copy, tests, timeout):
+    """Every row test once on the switched copy with selector 0; yields
+    (test, passed) in the order the tests finish."""
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, len(tests))) as pool:
-        futures = {pool.submit(pytest, copy, [test], timeout): test for test in sorted(tests)}
+        futures = {pool.submit(pytest, copy, [test], timeout, environment(copy)): test
+                   for test in sorted(tests)}
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             status, output = future.result()
@@ -207,10 +255,6 @@ def baseline(tests, timeout):
             (WORK / ("baseline-%s.log" % slug(test))).write_text(output)
             print("baseline %-7s %s" % ("passes" if passed else "FAILS", test), flush=True)
             yield test, passed
-
-
-def slug(test):
-    return "".join(char if char.isalnum() else "_" for char in test.split("/")[-1])
 
 
 def prove(row, gold, gate, timeout):
@@ -227,7 +271,6 @@ def prove(row, gold, gate, timeout):
     (folder / "gate").symlink_to(gate)
     # A script that reads reduced/ proves the unit on the reduced packages
     if "reduced/" in script.read_text():
-        sys.path.insert(0, str(PROOFS))
         import reduce
         reduce.reduce(gold, folder)
     env = dict(os.environ)
@@ -254,32 +297,55 @@ def prove(row, gold, gate, timeout):
     return process.returncode == 0 and "DONE (PASS" in output
 
 
-def run_one(row, number, timeout, proof_timeout, keep):
+def text_copy(row, number, source, name):
+    copy = fresh_copy(name, source)
+    apply(copy, row, number)
+    return copy
+
+
+def run_one(row, number, switched, textual, args, waived):
+    """Verdict and seconds of one row, from its selector in the switched
+    copy or from a textual copy of its own."""
     start = time.time()
-    # Copied from the unmutated copy, so that RTL edits made in the checkout
-    # during the run reach neither
-    copy = fresh_copy(row["id"], WORK / "baseline")
+    copies = []
     try:
-        apply(copy, row, number)
-        status, output = pytest(copy, [row["test"]], timeout,
-                                seed=WORK / "baseline" / "build" / "sim" / "models")
+        if textual:
+            copy = text_copy(row, number, switched, row["id"])
+            copies.append(copy)
+            env = environment(copy, seed=switched / "build" / "sim" / "models")
+        else:
+            copy = switched
+            env = environment(copy, selector=switch.number(row))
+        status, output = pytest(copy, [row["test"]], args.timeout, env, first_failure=True)
         (WORK / (row["id"] + ".log")).write_text(output)
+
         if status is None:
             verdict = "time-out"
-        elif build_failed(copy):
+        elif textual and build_failed(copy):
             verdict = "build error"
         elif status == 0:
             verdict = "survived"
-            if prove(row, WORK / "baseline", copy, proof_timeout):
-                verdict = "equivalent"
+            if (PROOFS / (row["id"] + ".eqy")).exists():
+                gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
+                copies.append(gate)
+                if prove(row, WORK / "plain", gate, args.proof_timeout):
+                    verdict = "equivalent"
+            if verdict == "survived" and row["id"] in waived:
+                verdict = "waived"
         elif status == 1 and failed_on_checks(output):
             verdict = "killed"
         else:
             verdict = "test error"
         return verdict, time.time() - start
     finally:
-        if not keep:
-            shutil.rmtree(copy, ignore_errors=True)
+        if not args.keep:
+            for copy in copies:
+                shutil.rmtree(copy, ignore_errors=True)
+
+
+def report(row, line, verdict, seconds):
+    print("%-4s %-40s %-14s %5.0f s  %s" % (row["id"], "%s:%s" % (row["file"], line), verdict,
+                                          seconds, row["test"]), flush=True)
 
 
 # =============================================================================
@@ -289,16 +355,18 @@ def main():
     global WORK
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
-    parser.add_argument("-j", "--jobs", type=int, default=3, help="mutants at a time")
-    parser.add_argument("--timeout", type=int, default=1200, help="seconds per test run")
+    parser.add_argument("-j", "--jobs", type=int, default=3, help="rows at a time")
+    parser.add_argument("--timeout", type=int, default=1200, help="seconds per row test run")
     parser.add_argument("--baseline-timeout", type=int, default=3600,
-                        help="seconds per unmutated test run, whose model builds wait on "
+                        help="seconds per baseline test run, whose model builds wait on "
                         "each other")
     parser.add_argument("--proof-timeout", type=int, default=3600,
                         help="seconds per eqy proof (the RA2 proof of M18 takes over 2,000)")
-    parser.add_argument("--keep", action="store_true", help="keep the copies")
+    parser.add_argument("--keep", action="store_true", help="keep the textual copies")
     parser.add_argument("--work", type=pathlib.Path, default=WORK,
-                        help="folder of the copies, one per run at a time")
+                        help="folder of the copies")
+    parser.add_argument("--text", action="store_true",
+                        help="apply every row as text in a copy of its own, no selector")
     parser.add_argument("--prove", action="store_true",
                         help="only the equivalence proofs of the rows, no tests")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
@@ -314,6 +382,13 @@ def main():
                       key=lambda row: args.ids.index(row["id"]))
     if args.test:
         rows = [dict(row, test=args.test) for row in rows]
+    numbers = {}
+    for row in rows:
+        numbers.setdefault(switch.number(row), []).append(row["id"])
+    clashes = [ids for ids in numbers.values() if len(ids) > 1]
+    if clashes or 0 in numbers:
+        parser.error("rows without a selector of their own: %s" % ", ".join(
+            sum(clashes, []) + numbers.get(0, [])))
     WORK.mkdir(parents=True, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
@@ -325,8 +400,10 @@ def main():
     import hmb_env
     hmb_env.share_job_server()
     if not shutil.which("ccache"):
-        print("ccache not found, so every copy compiles its changed files again", flush=True)
+        print("ccache not found, so every textual copy compiles its changed files again",
+              flush=True)
 
+    # Line tracking
     results = {}
     located = {}
     for row in rows:
@@ -338,44 +415,58 @@ def main():
             if how != "at its line":
                 print("%-4s %s:%s moved to line %d" % (row["id"], row["file"], row["line"],
                                                       number), flush=True)
-
     runnable = [row for row in rows if row["id"] in located]
+    waived = load_waivers()
+
+    # Switched and plain copies
+    fresh_copy("plain")
+    if args.text:
+        switched = fresh_copy("switched")
+        textual = {row["id"]: "every row as text" for row in runnable}
+    else:
+        switched, textual = switched_copy(runnable, located)
+    for row in runnable:
+        if row["id"] in textual:
+            print("%-4s as text, %s" % (row["id"], textual[row["id"]]), flush=True)
+
+    # Baseline, then the rows of each test once it has passed
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        # A row is queued as soon as its own test has a baseline, so that the
-        # unit-bench rows run while the top-level model is still being built.
-        # Rows of one test keep their run order.
         futures = {}
-        for test, passed in baseline({row["test"] for row in runnable},
+        for test, passed in baseline(switched, {row["test"] for row in runnable},
                                      args.baseline_timeout):
             for row in (row for row in runnable if row["test"] == test):
                 if passed:
-                    futures[row["id"]] = pool.submit(run_one, row, located[row["id"]],
-                                                     args.timeout, args.proof_timeout,
-                                                     args.keep)
+                    future = pool.submit(run_one, row, located[row["id"]], switched,
+                                         row["id"] in textual, args, waived)
+                    future.add_done_callback(
+                        lambda done, row=row: report(row, located[row["id"]], *done.result())
+                        if not done.exception() else None)
+                    futures[row["id"]] = future
                 else:
                     results[row["id"]] = ("baseline fails", 0.0)
-        for row in runnable:
-            if row["id"] in futures:
-                results[row["id"]] = futures[row["id"]].result()
-                verdict, seconds = results[row["id"]]
-                print("%-4s %-12s %5.0f s  %s:%s  %s" % (
-                    row["id"], verdict, seconds, row["file"], located[row["id"]], row["test"]),
-                    flush=True)
+        for key, future in futures.items():
+            results[key] = future.result()
 
+    # Table and counts
+    print("\n%-4s %-40s %-14s %7s  %s" % ("id", "line", "verdict", "time", "test"))
+    for row in rows:
+        report(row, located.get(row["id"], row["line"]), *results[row["id"]])
     with (WORK / "summary.csv").open("w") as handle:
-        handle.write("id,verdict,seconds,line\n")
+        handle.write("id,verdict,seconds,line,form\n")
         for row in rows:
             verdict, seconds = results[row["id"]]
-            handle.write("%s,%s,%.0f,%s\n" % (row["id"], verdict, seconds,
-                                              located.get(row["id"], "")))
-
-    counts = {verdict: sum(1 for item in results.values() if item[0] == verdict)
-              for verdict in VERDICTS}
-    print(", ".join("%d %s" % (count, verdict) for verdict, count in counts.items() if count))
-    # A row that could not run (a baseline that failed or timed out) fails
-    # the run as a survivor does.
-    return 0 if results and all(item[0] in ("killed", "equivalent")
-                                for item in results.values()) else 1
+            form = "text" if row["id"] in textual else "switch"
+            handle.write("%s,%s,%.0f,%s,%s\n" % (row["id"], verdict, seconds,
+                                                 located.get(row["id"], ""), form))
+    counts = {}
+    for verdict, _ in results.values():
+        counts[COUNTS[verdict]] = counts.get(COUNTS[verdict], 0) + 1
+    print()
+    for name in dict.fromkeys(COUNTS.values()):
+        print("%-26s %3d" % (name, counts.get(name, 0)))
+    print("%-26s %3d" % ("rows", len(results)))
+    # A row without a verdict fails the run as an open survivor does
+    return 0 if results and all(item[0] in PASSING for item in results.values()) else 1
 
 
 def prove_only(rows, timeout):

@@ -626,6 +626,10 @@ PREFIX = "Vtop"
 # checkout with a one-line change recompiles only what the change reached
 MODEL_SEED = os.environ.get("HMB_MODEL_SEED")
 
+# Suffix of the run folders, so that runs of one test case with different
+# plusargs can share a model at the same time
+RUN_TAG = os.environ.get("HMB_RUN_TAG", "")
+
 
 class BuildError(RuntimeError):
     pass
@@ -633,6 +637,10 @@ class BuildError(RuntimeError):
 
 def build_dir(name):
     return BUILD / "sim" / name
+
+
+def run_dir(name, label):
+    return build_dir(name) / ("run_" + label + RUN_TAG)
 
 
 def model_root():
@@ -981,7 +989,7 @@ def sim_run(name, toplevel, module, testcase=None, seed=1, label=None, test_dir=
     from cocotb_tools.check_results import get_results
 
     label = label or (testcase if isinstance(testcase, str) else "all")
-    folder = build_dir(name) / ("run_" + label)
+    folder = run_dir(name, label)
     folder.mkdir(parents=True, exist_ok=True)
     results = folder / "results.xml"
     results.unlink(missing_ok=True)
@@ -1025,7 +1033,7 @@ def sim_run_many(name, toplevel, module, testcases, seed=1, jobs=None):
 
 
 def sim_log(name, testcase):
-    path = build_dir(name) / ("run_" + testcase) / "sim.log"
+    path = run_dir(name, testcase) / "sim.log"
     return path.read_text() if path.exists() else ""
 
 
@@ -1087,7 +1095,7 @@ def simulate(name, toplevel, module, sources, file_lists=(), parameters=None,
     """Build and run; fails when a test fails or nothing ran."""
     sim_build(name, toplevel, sources, file_lists, parameters)
     total, failed = sim_run(name, toplevel, module, testcase, seed)
-    assert total > 0, "no test ran (see %s)" % (build_dir(name) / ("run_" + (testcase or "all")))
+    assert total > 0, "no test ran (see %s)" % run_dir(name, testcase or "all")
     assert failed == 0, "%d of %d tests failed\n%s" % (
         failed, total, failure_text(sim_log(name, testcase or "all")))
 
