@@ -112,15 +112,15 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make soak` | the random regression on `SOAK_SEEDS` further seeds (32 by default), outside CI |
 | `make test-random`, `make test-stress` | the random regression's CI seeds, the full-rate fail stress tests |
 | `make test-load` | the distance and read latency pair tests and the fuse cut tests on the sweep build, outside CI |
-| `make mutants` | the whole mutant table (deliberate test bugs), each mutant against its test |
-| `make mutants-ci` | the mutants with a kill on record |
+| `make mutants` | the whole mutant table (deliberate test bugs), each row against its test from one copy with the rows behind a runtime selector, survivors proved by eqy or waived |
+| `make mutants-text` | the whole mutant table with every row applied as text to a copy of its own |
 | `make mutants-proofs` | the eqy equivalence proofs of the surviving mutants |
 | `make formal` | SymbiYosys proofs at small sizes (`dv/formal/`) |
 | `make coverage` | merge and report of the line, branch and cover point data that `make test` writes (run `make test` first) |
 | `make synth` | OpenROAD flow synthesis of the pnr and full builds, one module per unit, with pre-placement timing at the slow corner |
 | `make pnr` | unit-by-unit layout of the pnr build (`make pnr PNR_UNIT=<unit>` for one unit), reported by `syn/pnr_report.py` |
 | `make gls` | the synthesized pnr netlist in Icarus from X, with the X check of the control outputs and one top-level test (`make gls-rtl` runs the same test on the RTL) |
-| `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants-ci` from a clean clone |
+| `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants` from a clean clone |
 
 ## Measured Results
 
