@@ -1,15 +1,7 @@
 # =============================================================================
 # switch.py : writes mutants behind a runtime selector
 # =============================================================================
-"""Put the rows of the mutant table behind one runtime selector in a copy.
-
-A row whose line is an assignment, an if condition or a port connection is
-rewritten so that the selector picks between its new and its old text. The
-selector is a variable of the row's module, set at time 0 from the plusarg
-+HMB_MUTANT=<number of the row id>, and 0 selects no row. Every other row
-(a generate condition, a parameter value, a declaration, a constant function)
-keeps its own copy with the row applied as text.
-"""
+"""Put the rows of the mutant table behind a runtime selector in a copy."""
 
 import re
 
@@ -216,6 +208,42 @@ def same(left, right):
     return left.split() == right.split()
 
 
+# Operators of draw.py whose new text keeps the width of the old text.
+# negate_if narrows only an if condition, which is tested for nonzero.
+SAME_WIDTH = {"eq_to_ne", "ne_to_eq", "and_to_or", "or_to_and", "lt_to_ge", "gt_to_le",
+              "plus_to_minus", "minus_to_plus", "one_to_zero", "zero_to_one", "drop_invert",
+              "bitand_to_bitor", "bitor_to_bitand", "xor_to_or", "negate_if"}
+LOGICAL_LEFT = re.compile(r"(&&|\|\||!|=|<|>|\bif|^\s*\.\w+)$")
+LOGICAL_RIGHT = re.compile(r"^(&&|\|\||\?|;|,|==|!=|<|>|begin\b|$)")
+
+
+def keeps_width(old, new, operator):
+    """Both texts of the row can share one ternary. They share its width, so
+    a dropped ! is taken only where a logical operator, a compare or the
+    whole expression holds its operand."""
+    if operator in SAME_WIDTH:
+        return True
+    if operator != "drop_not":
+        return False
+    start = next((index for index, (left, right) in enumerate(zip(old, new)) if left != right),
+                 len(new))
+    if old[start:start + 1] != "!":
+        return False
+    left = old[:start].rstrip(" (")
+    rest = old[start + 1:]
+    if rest.startswith("("):
+        end = closing(rest, 0)
+        if end is None:
+            return False
+        rest = rest[end + 1:]
+    else:
+        operand = re.match(r"[\w.']+(\[[^\]]*\])*(\.\w+(\[[^\]]*\])*)*", rest)
+        if not operand:
+            return False
+        rest = rest[operand.end():]
+    return bool(LOGICAL_LEFT.search(left) and LOGICAL_RIGHT.match(rest.lstrip(" )")))
+
+
 def plan(lines, row, index):
     """(first, last, head, old body, new body, tail) of a row that can be
     switched, or a reason why it cannot."""
@@ -232,6 +260,8 @@ def plan(lines, row, index):
         return "not a runtime expression"
     if not same(old[0], new[0]) or not same(old[2], new[2]):
         return "change outside the expression"
+    if not keeps_width(lines[index], changed[index], row.get("operator", "")):
+        return "width of the expression changes"
     if header_end(lines, index) is None:
         return "no module header"
     return first, last, old[0], old[1], new[1], old[2]
@@ -259,8 +289,8 @@ def switch_file(lines, plans):
         head = group["head"].rstrip() + ("" if group["head"].endswith("(") else " ")
         result[first] = "%s%s%s(%s)%s" % (indent, head, choices, group["old"].strip(),
                                          group["tail"])
-        for number_ in range(first + 1, last + 1):
-            result[number_] = ""
+        for blank in range(first + 1, last + 1):
+            result[blank] = ""
 
     # the selector of each module, on the line that ends its header
     for line in sorted({header_end(lines, first) for first, _ in groups}):
