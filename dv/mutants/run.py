@@ -325,7 +325,7 @@ def run_one(row, number, switched, textual, args, waived):
             verdict = "build error"
         elif status == 0:
             verdict = "survived"
-            if (PROOFS / (row["id"] + ".eqy")).exists():
+            if args.proofs and (PROOFS / (row["id"] + ".eqy")).exists():
                 gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
                 copies.append(gate)
                 if prove(row, WORK / "plain", gate, args.proof_timeout):
@@ -367,6 +367,8 @@ def main():
                         help="folder of the copies")
     parser.add_argument("--text", action="store_true",
                         help="apply every row as text in a copy of its own, no selector")
+    parser.add_argument("--no-proofs", dest="proofs", action="store_false",
+                        help="leave survivors with an eqy script unproved")
     parser.add_argument("--prove", action="store_true",
                         help="only the equivalence proofs of the rows, no tests")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
