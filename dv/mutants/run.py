@@ -303,22 +303,21 @@ def text_copy(row, number, source, name):
     return copy
 
 
-def run_one(row, number, switched, textual, args, waived):
-    """Verdict and seconds of one row, from its selector in the switched
-    copy or from a textual copy of its own."""
+def run_one(row, number, switched, textual, args, provers):
+    """Verdict and seconds of one row's test, from its selector in the
+    switched copy or from a textual copy of its own. A survivor with an eqy
+    script also gets its proof, queued apart so that it holds no test slot."""
     start = time.time()
-    copies = []
+    copy = switched
+    env = environment(copy, selector=switch.number(row))
     try:
         if textual:
             copy = text_copy(row, number, switched, row["id"])
-            copies.append(copy)
             env = environment(copy, seed=switched / "build" / "sim" / "models")
-        else:
-            copy = switched
-            env = environment(copy, selector=switch.number(row))
         status, output = pytest(copy, [row["test"]], args.timeout, env, first_failure=True)
         (WORK / (row["id"] + ".log")).write_text(output)
 
+        proof = None
         if status is None:
             verdict = "time-out"
         elif textual and build_failed(copy):
@@ -326,21 +325,26 @@ def run_one(row, number, switched, textual, args, waived):
         elif status == 0:
             verdict = "survived"
             if args.proofs and (PROOFS / (row["id"] + ".eqy")).exists():
-                gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
-                copies.append(gate)
-                if prove(row, WORK / "plain", gate, args.proof_timeout):
-                    verdict = "equivalent"
-            if verdict == "survived" and row["id"] in waived:
-                verdict = "waived"
+                proof = provers.submit(proved, row, number, args.proof_timeout)
         elif status == 1 and failed_on_checks(output):
             verdict = "killed"
         else:
             verdict = "test error"
-        return verdict, time.time() - start
+        return verdict, time.time() - start, proof
     finally:
-        if not args.keep:
-            for copy in copies:
-                shutil.rmtree(copy, ignore_errors=True)
+        if textual and not args.keep:
+            shutil.rmtree(copy, ignore_errors=True)
+
+
+def proved(row, number, timeout):
+    """Whether the row's eqy proof holds against the unmutated copy, and its
+    seconds."""
+    start = time.time()
+    gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
+    try:
+        return bool(prove(row, WORK / "plain", gate, timeout)), time.time() - start
+    finally:
+        shutil.rmtree(gate, ignore_errors=True)
 
 
 def report(row, line, verdict, seconds):
@@ -356,6 +360,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("ids", nargs="*", help="mutant ids in run order, all by default")
     parser.add_argument("-j", "--jobs", type=int, default=3, help="rows at a time")
+    parser.add_argument("--proof-jobs", type=int, help="eqy proofs at a time, as --jobs "
+                        "by default")
     parser.add_argument("--timeout", type=int, default=1200, help="seconds per row test run")
     parser.add_argument("--baseline-timeout", type=int, default=3600,
                         help="seconds per baseline test run, whose model builds wait on "
@@ -374,6 +380,7 @@ def main():
     parser.add_argument("--test", help="run the rows against this test instead of their own")
     args = parser.parse_args()
     WORK = args.work.resolve()
+    args.proof_jobs = args.proof_jobs or args.jobs
 
     rows = load_rows()
     if args.ids:
@@ -431,23 +438,46 @@ def main():
         if row["id"] in textual:
             print("%-4s as text, %s" % (row["id"], textual[row["id"]]), flush=True)
 
-    # Baseline, then the rows of each test once it has passed
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+    # Baseline, then the rows of each test once it has passed. Rows with a
+    # proof go first, so that their proofs start early.
+    def final(row, verdict, seconds, proof_result=None):
+        if proof_result is not None:
+            holds, proof_seconds = proof_result
+            verdict, seconds = "equivalent" if holds else "survived", seconds + proof_seconds
+        if verdict == "survived" and row["id"] in waived:
+            verdict = "waived"
+        return verdict, seconds
+
+    def announce(row, future):
+        if future.exception():
+            return
+        verdict, seconds, proof = future.result()
+        if proof is None:
+            report(row, located[row["id"]], *final(row, verdict, seconds))
+        else:
+            proof.add_done_callback(
+                lambda done: done.exception() or report(
+                    row, located[row["id"]], *final(row, verdict, seconds, done.result())))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.proof_jobs) as provers:
         futures = {}
         for test, passed in baseline(switched, {row["test"] for row in runnable},
                                      args.baseline_timeout):
-            for row in (row for row in runnable if row["test"] == test):
+            group = [row for row in runnable if row["test"] == test]
+            group.sort(key=lambda row: not (PROOFS / (row["id"] + ".eqy")).exists())
+            for row in group:
                 if passed:
-                    future = pool.submit(run_one, row, located[row["id"]], switched,
-                                         row["id"] in textual, args, waived)
-                    future.add_done_callback(
-                        lambda done, row=row: report(row, located[row["id"]], *done.result())
-                        if not done.exception() else None)
-                    futures[row["id"]] = future
+                    futures[row["id"]] = pool.submit(run_one, row, located[row["id"]], switched,
+                                                     row["id"] in textual, args, provers)
+                    futures[row["id"]].add_done_callback(lambda done, row=row: announce(row, done))
                 else:
                     results[row["id"]] = ("baseline fails", 0.0)
-        for key, future in futures.items():
-            results[key] = future.result()
+        for row in runnable:
+            if row["id"] in futures:
+                verdict, seconds, proof = futures[row["id"]].result()
+                results[row["id"]] = final(row, verdict, seconds,
+                                           proof.result() if proof else None)
 
     # Table and counts
     print("\n%-4s %-40s %-14s %7s  %s" % ("id", "line", "verdict", "time", "test"))
