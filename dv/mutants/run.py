@@ -257,7 +257,7 @@ def baseline(copy, tests, timeout):
             yield test, passed
 
 
-def prove(row, gold, gate, timeout):
+def prove(row, gold, gate, timeout, jobs=None):
     """Run the row's eqy script with gold/ and gate/ naming the unmutated and
     the mutated copy. None without a script, else whether eqy proved every
     partition."""
@@ -275,7 +275,7 @@ def prove(row, gold, gate, timeout):
         reduce.reduce(gold, folder)
     env = dict(os.environ)
     env.setdefault("TMPDIR", tempfile.gettempdir())
-    command = ["eqy", "-f", "-j", os.environ.get("HMB_JOBS", "1"), str(script)]
+    command = ["eqy", "-f", "-j", str(jobs or os.environ.get("HMB_JOBS", "1")), str(script)]
     if STOPPING.is_set():
         return False
     if not shutil.which("eqy"):
@@ -339,10 +339,16 @@ def run_one(row, number, switched, textual, args, provers):
 def proved(row, number, timeout):
     """Whether the row's eqy proof holds against the unmutated copy, and its
     seconds."""
+    import hmb_env
+
     start = time.time()
     gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
+    # One job slot and one eqy process per proof, so that the proofs and the
+    # simulations together stay within the slots
     try:
-        return bool(prove(row, WORK / "plain", gate, timeout)), time.time() - start
+        with hmb_env.JOB_SERVER.slot():
+            holds = prove(row, WORK / "plain", gate, timeout, jobs=1)
+        return bool(holds), time.time() - start
     finally:
         shutil.rmtree(gate, ignore_errors=True)
 
