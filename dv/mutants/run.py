@@ -2,17 +2,7 @@
 # =============================================================================
 # run.py : runs the mutant table against its tests
 # =============================================================================
-"""Run the mutants of dv/mutants/mutants.csv.
-
-Every row that can be a runtime switch goes into one mutated copy of the
-checkout behind the selector of switch.py, so that each test model is built
-once for the whole table. The row tests first run on that copy with
-selector 0, and a test that fails there kills nothing. Each row then runs
-its test with its own selector. A row that cannot be switched gets a copy of
-its own with the row applied as text, built from the models of the switched
-copy. A failing test kills the row. A survivor with an eqy script is proved
-against an unmutated copy, and a survivor listed in waivers.csv is waived.
-"""
+"""Run the mutants of dv/mutants/mutants.csv against their tests."""
 
 import argparse
 import concurrent.futures
