@@ -184,6 +184,7 @@ def environment(copy, seed=None, selector=None):
 
 RUNNING = set()
 STOPPING = threading.Event()
+TESTS_DONE = threading.Event()
 
 
 def stop(number, frame):
@@ -331,14 +332,17 @@ def proved(row, number, timeout):
     seconds."""
     import hmb_env
 
-    start = time.time()
-    gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
     # One job slot and one eqy process per proof, so that the proofs and the
-    # simulations together stay within the slots
+    # simulations together stay within the slots. A proof waits for the row
+    # tests to end, because a test that waits for a slot runs into its
+    # wall-clock limit.
+    TESTS_DONE.wait()
+    gate = text_copy(row, number, WORK / "plain", row["id"] + "-gate")
     try:
         with hmb_env.JOB_SERVER.slot():
+            start = time.time()
             holds = prove(row, WORK / "plain", gate, timeout, jobs=1)
-        return bool(holds), time.time() - start
+            return bool(holds), time.time() - start
     finally:
         shutil.rmtree(gate, ignore_errors=True)
 
@@ -363,7 +367,7 @@ def main():
                         help="seconds per baseline test run, whose model builds wait on "
                         "each other")
     parser.add_argument("--proof-timeout", type=int, default=3600,
-                        help="seconds per eqy proof (the RA2 proof of M18 takes over 2,000)")
+                        help="seconds per eqy proof")
     parser.add_argument("--keep", action="store_true", help="keep the textual copies")
     parser.add_argument("--work", type=pathlib.Path, default=WORK,
                         help="folder of the copies")
@@ -469,6 +473,8 @@ def main():
                     futures[row["id"]].add_done_callback(lambda done, row=row: announce(row, done))
                 else:
                     results[row["id"]] = ("baseline fails", 0.0)
+        concurrent.futures.wait(futures.values())
+        TESTS_DONE.set()
         for row in runnable:
             if row["id"] in futures:
                 verdict, seconds, proof = futures[row["id"]].result()
