@@ -893,8 +893,8 @@ formal proof of the crossing.
 The mutants are one-line faults in the RTL. They are drawn by
 ``dv/mutants/draw.py`` into ``dv/mutants/mutants.csv``, whose rows are
 deliberate test bugs. A mutant is applied only to a copy of the repository
-and never switched into the product. The verdicts are recorded in
-``dv/mutants/results.rst``.
+and never switched into the product. The verdicts are recorded in the mutant
+results (``dv/mutants/results.rst``).
 
 8.1 Table
 ---------
@@ -910,25 +910,41 @@ log and the TAP, limited to their files with ``--only``.
 
 Later draws only add rows, and a new row takes the id after the highest in
 the table. A row leaves the table only when its line is gone or its mutated
-copy does not build. M01, M11 and M27 left because their lines are gone,
-and nothing was drawn in their place. Draws limited to the lines changed
-since the table was drawn (``--since``) added M40 to M45 on the fuse record
-check and the RRF_CMD refusal, M46 on the TAP acknowledge and M47 to M50 on
-the RAM wrappers' macro mapping, so the table holds 47 rows. The catching test of a row is the smallest
-test known to kill it, on a unit bench where the unit has one, because a unit
-bench builds in a fraction of the time of the top level.
+copy does not build. M01, M11, M12, M14 and M27 left because the runner no
+longer found their lines. Each came back as a new row (M51 to M55) that
+carries its original fault on the line that now does the same job, and the
+removed ids are not used again. Draws limited to the lines changed since an
+earlier draw (``--since``) added M40 to M45 on the fuse record check and the
+RRF_CMD refusal, M46 on the TAP acknowledge, M47 to M50 on the RAM wrappers'
+macro mapping and M56 to M63 on the unit lines changed after that. The table
+holds 58 rows.
+
+The catching test of a row is the smallest test known to kill it, on a unit
+bench where the unit has one, because a unit bench builds in a fraction of
+the time of the top level.
 
 8.2 Runs
 --------
 
-``make mutants`` runs ``dv/mutants/run.py`` on the whole table, and
-``make mutants-ci`` on the rows with a kill on record (``MUTANTS_CI`` in
-``dv/mutants.mk``). The row tests first run on an unmutated copy of the
-checkout. A test that fails there kills nothing, and its rows are not run.
-Once a test has passed, each of its rows is applied to a copy of the
-unmutated copy and the test runs there under pytest with a wall-clock limit
-(``--timeout``, 1,200 s by default). ``MUTANT_JOBS`` mutants run at a time,
-and their builds and simulators share the ``HMB_JOBS`` job slots.
+``make mutants`` runs ``dv/mutants/run.py`` on the whole table. The runner
+writes one mutated copy of the checkout in which every row on an assignment,
+an ``if`` condition or a port connection is placed behind a runtime selector
+(``dv/mutants/switch.py``). The mutated line picks the new or the old text
+with a ternary on ``hmb_mutant``, which is set at time 0 from the plusarg
+``+HMB_MUTANT=<n>``, where n is the number of the row id and 0 selects no
+row. Each test model is therefore built once for the whole table. A row on a
+generate condition, a parameter value, a declaration or a function that a
+parameter calls cannot be switched. It is applied as text to a copy of its
+own (section 8.3). ``make mutants-text`` runs every row that way.
+
+Every row test first runs on the mutated copy with selector 0. A test that
+fails there kills nothing, and its rows are not run. Once a test has passed,
+each of its rows runs it with its own selector (``HMB_PLUSARGS``) in run
+folders of its own (``HMB_RUN_TAG``). The test runs under pytest with ``-x``
+and a wall-clock limit (``--timeout``, 1,200 s by default, and 3,600 s for
+the selector 0 runs, which wait on each other's model builds).
+``MUTANT_JOBS`` rows run at a time (2 by default), and their builds and
+simulators share the ``HMB_JOBS`` job slots.
 
 The RTL moves under the table as the units change. The line of a row is used
 where its number still holds the row's text. Otherwise it is followed from the
@@ -940,8 +956,14 @@ A survivor is killed by a new test, proved equivalent, or waived with a
 written reason in the results, and at most two rows are waived. A proof is an
 eqy script ``dv/mutants/<id>.eqy`` that reads the unit through a flat-port
 wrapper in ``dv/mutants/`` from ``gold/`` (the unmutated copy) and ``gate/``
-(the mutated copy). The run calls it for a survivor, and ``make
-mutants-proofs`` runs the proofs alone against the checkout.
+(a copy with the row applied as text). The run proves every survivor that has
+a script once all row tests have ended, each proof in one job slot with one
+eqy process (3,600 s limit), because a row test that waits for a slot counts
+against its own limit. ``make mutants-proofs`` runs the proofs of M04, M17,
+M18, M19, M36, M47, M51 and M53 alone against the checkout. A survivor
+without a proof is waived only if ``dv/mutants/waivers.csv`` lists it. The
+run prints a line for every row and the counts, and it fails when a row has
+no verdict or survives without a proof or a waiver.
 
 The verdicts are listed below.
 
@@ -954,11 +976,15 @@ The verdicts are listed below.
      - The test failed on a check, including an assertion checker and the
        cocotb simulation-time limit.
    * - equivalent
-     - The test passed, and the row's eqy script proved every partition.
+     - The test passed, and the row's eqy script proved it.
+   * - waived
+     - The test passed, the row has no proof that holds, and
+       ``waivers.csv`` lists it.
    * - survived
-     - The test passed on the mutant, and no proof holds.
+     - The test passed on the mutant, no proof holds, and no waiver lists
+       it.
    * - build error
-     - The mutated copy does not build. The row leaves the table.
+     - The textual copy does not build. The row leaves the table.
    * - line gone
      - The row's line is no longer in the RTL. The row leaves the table.
    * - time-out
@@ -967,42 +993,47 @@ The verdicts are listed below.
      - The test stopped on something other than a failed check, such as an
        import error. This is not a kill.
    * - baseline fails
-     - The test fails on the unmutated copy, so the row was not run.
+     - The test fails on the mutated copy with selector 0, so its rows were
+       not run.
 
 8.3 Builds
 ----------
 
 A mutant model is built at Verilator ``-O1`` with the C++ compiler at ``-O1``
-and without tracing (``HMB_VERILATOR_OPT``, ``HMB_COMPILER_OPT``). A mutated
-copy starts from copies of the unmutated models (``HMB_MODEL_SEED``).
-Verilator writes every C++ file again, and the runner gives each file whose
-content did not change its old time, so that make compiles only the files
-holding the mutated logic and links again. A fault that changes no variable
-of the model recompiles a few of the 160 C++ files of the test build. A fault
-that removes or adds a variable changes the model header, which every file
-includes through the precompiled header, and then every file is compiled
-again.
+and without tracing (``HMB_VERILATOR_OPT``, ``HMB_COMPILER_OPT``). A textual
+copy starts from copies of the models of the mutated copy
+(``HMB_MODEL_SEED``). Verilator writes every C++ file again, and the build
+gives each file whose content did not change its old time, so that make
+compiles only the files holding the changed logic and links again. A fault
+that changes no variable of the model recompiles a few of the 160 C++ files
+of the test build. A fault that removes or adds a variable changes the model
+header, which every file includes through the precompiled header, and then
+every file is compiled again.
 
 Where ``ccache`` is installed, the runner compiles through it
-(``OBJCACHE=ccache``) with one cache in ``build/ccache`` and the copies'
-folder as base directory, so that copies in different folders share objects.
-The unmutated models of a later run on the same RTL, and every mutant run
-again on it, then compile from the cache. Verilator itself still runs for
-every copy.
+(``OBJCACHE=ccache``) with one cache in ``build/ccache`` unless
+``CCACHE_DIR`` is set, and the copies' folder as base directory, so that
+copies in different folders share objects. The models of a later run on the
+same RTL, and every textual copy run again on it, then compile from the
+cache. Verilator itself still runs for every copy.
 
-The cost of a row is set by the top-level builds. Verilator takes about
-110 s on the test build at ``-O1``, and a full compile about 770 CPU seconds.
-Verilator ``-O0`` takes about 45 s but keeps a class per module, and a
-changed module header then compiles all 650 files of that model again, so it
-is not used. The C++ compiler stays at ``-O1`` because a mutant that hangs
-runs its test up to the watchdog, which took 146 s at ``-O0`` where the
+The cost of a textual row is set by the top-level builds. Verilator takes
+about 110 s on the test build at ``-O1``, and a full compile about 770 CPU
+seconds. Verilator ``-O0`` takes about 45 s but keeps a class per module,
+and a changed module header then compiles all 650 files of that model again,
+so it is not used. The C++ compiler stays at ``-O1`` because a mutant that
+hangs runs its test up to the watchdog, which took 146 s at ``-O0`` where the
 unmutated test takes 12 s.
 
-The times below were measured with ``dv/mutants/run.py -j 2``, the command of
-``make mutants``, at ``HMB_JOBS=2`` on a machine shared with other builds, so
-they are coarse. A row's time covers its copy, build and test.
+The times below were measured with ``make mutants`` before the runtime
+selector was added, when every row ran in a textual copy of its own as
+``make mutants-text`` does now. They were taken with ``dv/mutants/run.py -j
+2`` at ``HMB_JOBS=2`` on a machine shared with other builds, so they are
+coarse. A row's time covers its copy, build and test. The times of a whole
+``make mutants`` run with the selector are given in section 7 of the mutant
+results.
 
-.. list-table:: Mutant run times
+.. list-table:: Textual row run times
    :header-rows: 1
 
    * - Case
@@ -1037,17 +1068,19 @@ they are coarse. A row's time covers its copy, build and test.
 =========================
 
 ``.ci/run`` checks the tools and runs the lint, elab, formal, test, coverage
-and mutants-ci targets from a clean clone. Lint, elab, formal, test and
-mutants-ci run at once, and coverage follows test, whose data it reports.
+and mutants targets from a clean clone. Lint, elab, formal, test and mutants
+run at once, and coverage follows test, whose data it reports.
 All of them take their slots from one make job server of ``HMB_JOBS`` slots
 (the number of CPUs by default), so that lint and elaboration runs, proofs,
 Verilator builds and simulators together stay within it. Lint, elab and
 formal start first and hand their slots to the simulations as they end. With
 more than four slots they run at once, and with four or fewer one after
 another in a single slot, so that the model builds start at once. Test
-and mutants-ci start once the Python environment is built, and the mutant
-models are built without coverage. ``make mutants-proofs`` and ``make synth``
-are not part of the CI.
+and mutants start once the Python environment is built. The mutants target
+is ``make mutants`` on the whole table with ``MUTANT_JOBS=4`` (section 8.2).
+Its models are built without coverage, and it proves the survivors that have
+an eqy script after its row tests have ended. ``make mutants-text``, ``make
+mutants-proofs`` and ``make synth`` are not part of the CI.
 
 9.1 Models
 ----------
@@ -1093,11 +1126,14 @@ Every target is stopped after 90 minutes.
 The flow of the previous release, which built and ran every top-level model
 a second time for coverage, took 3,411 s on a clean clone on an 8-core
 machine (lint 313 s, elab 382 s, formal 83 s, test 2,722 s, coverage
-3,363 s, mutants-ci 2,756 s). A clean-clone run of the present flow took
-2,375 s on 8 CPUs (lint 364 s, elab 614 s, formal 116 s, test 2,249 s,
-coverage 71 s after test, mutants-ci 2,064 s), over the 30-minute limit,
-on a machine that also ran two low-priority simulations. No run restricted
-to two CPUs has finished.
+3,363 s, mutants-ci 2,756 s). A clean-clone run made before the mutant
+target changed took 2,375 s on 8 CPUs (lint 364 s, elab 614 s, formal
+116 s, test 2,249 s, coverage 71 s after test, mutants-ci 2,064 s), over
+the 30-minute limit, on a machine that also ran two low-priority
+simulations. Its mutant target, ``make mutants-ci``, built a model for each
+row with a kill on record and has since been removed. The time of a
+clean-clone run with the present mutants target, which runs the whole
+table, is not yet measured. No run restricted to two CPUs has finished.
 
 10. Coverage
 ============
