@@ -215,9 +215,9 @@ machine shared with other builds.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack | Worst register path slack | Run time, synthesis and timing |
 |---|---|---|---|---|---|---|---|
-| scheduler | 53,898 | 6,925 | 0 | 7,075 | +366 ps | +803 ps | 582 s, 49 s |
+| scheduler | 77,401 | 7,021 | 0 | 9,222 | +363 ps | +786 ps | 1,097 s, 90 s |
 | test bus | 462,130 | 140,272 | 0 | 88,997 | +1,127 ps | +1,419 ps | 1,693 s, 4,951 s |
-| repair register file | 3,557 | 169 | 4 | 1,804 | +587 ps | +1,613 ps | 45 s, 21 s |
+| repair register file | 9,269 | 1,705 | 4 | 2,754 | +568 ps | +1,558 ps | 64 s, 19 s |
 | distribution | 11,664 | 2,218 | 0 | 1,642 | +1,070 ps | +1,422 ps | 139 s, 22 s |
 | fuse | 6,123 | 1,155 | 0 | 883 | +874 ps | +1,397 ps | 81 s, 17 s |
 
@@ -227,27 +227,26 @@ depth in cells.
 
 | Unit | Worst path | Worst register-to-register path |
 |---|---|---|
-| scheduler | `run_budget[0]` to `rrf_req`, 12 | `cand_desc_q` to `batch_mask` in the budget stage of the first-batch pick, 23 |
+| scheduler | `run_cmd[0]` to `weight_used` of the slot table, 24 | `cand_desc_q` to `batch_mask` in the budget stage of the first-batch pick, 24 |
 | test bus | `hop_fail` of a collar to `merge_data_q` of its leaf, 7 | `branch_cmd_ctrl` of a leaf branch stage to `follow_q`, 12 |
-| repair register file | `addr[7]` to `gnt[0]`, 6 | `clear_addr` to `access_addr`, 10 |
+| repair register file | `addr[7]` to `gnt[0]`, 6 | `access_addr` to the spare use table, 9 |
 | distribution | `fuse_sensed` to `stored_crc` of chain 3, 9 | `field_index` to `image_crc` of chain 1, 13 |
 | fuse | `efuse_rdata[7]` to `zero_count` of the sense, 13 | `record` to `bits_left` of the programmer, 13 |
 
 The budget stage of the first-batch pick, which adds the weights of up to
 eight candidates and compares each running sum with BUDGET in one cycle,
-is the worst register path of the scheduler and keeps 803 ps of slack, so
+is the worst register path of the scheduler and keeps 786 ps of slack, so
 it stays a single stage. Most of the test bus flops hold the fail words that
 return on the eight slot lanes through the branch, merge and hop stages of
 the 16 leaves (122,832 of the 140,272). The timing step of the test bus
 took 82 minutes, most of it in the arrival search from the wrapper's 41,186
 input ports, most of them the hop ports of the 256 collars.
 
-The scheduler and repair register file wrappers have no port for the spare
-use table (`spare_use`), which `hmb_sched` reads and `hmb_rrf` drives.
-Synthesis ties the scheduler's input to zero and drops the table, whose
-output is left open, so the spare count lookup of the first-batch pick and
-the table itself are not in the figures above. `make pnr-lint` stops on the
-same missing pin.
+The scheduler and repair register file rows come from a second run after
+the spare use table (`spare_use`) was brought out as a port of both layout
+wrappers, which had left it out, so that the table and the spare count lookup
+of the first-batch pick are in those figures. The other three units were run
+once.
 
 The collars, the sequencer with its generators, the RA1 slices, RA2, the
 fail log, the access unit and the top-level glue of the full build have not
