@@ -4,7 +4,7 @@
 
 from typing import NamedTuple
 
-from .march import expand
+from .march import element_sequence, expand
 from .memory import FaultyMemory
 
 FLOG_DEPTH = 128
@@ -97,6 +97,16 @@ def effective_stop(stop_n):
 # =============================================================================
 # Memories of one command
 # =============================================================================
+def trailing_pause(program):
+    """Pause cycles after the last OP. END waits for them, so a slot can
+    still stop there."""
+    cycles = 0
+    for index, _ in element_sequence(program):
+        element = program[index]
+        cycles = cycles + element.pause_length if element.pause else 0
+    return cycles
+
+
 class MemoryRun:
     """Plan and fails of one memory in a DIAG command."""
 
@@ -104,6 +114,7 @@ class MemoryRun:
         self.collar = collar
         self.desc = desc
         self.plan = expand(program, desc)
+        self.end = self.plan[-1].cycle + trailing_pause(program) if self.plan else -1
         self.fails = FaultyMemory(desc, faults).run(program, ops=self.plan)
         index = {op.cycle: number for number, op in enumerate(self.plan)}
         self.fail_ops = [index[fail.cycle] for fail in self.fails]
@@ -125,7 +136,7 @@ class MemoryRun:
         nth = counted[n - 1]
         nth_op = self.fail_ops[nth]
         issue = self.plan[nth_op].cycle
-        to_end = self.plan[-1].cycle - issue
+        to_end = self.end - issue
         trip = round_trip(self.desc)
         return StopWindow(nth=nth, nth_op=nth_op, last_issue=issue + trip + STOP_SLACK,
                           required=to_end >= trip + COUNT_SLACK,
@@ -208,7 +219,7 @@ def reference_stops(runs, stop_n, delay):
             if window is None:
                 break
             limit = run.plan[window.nth_op].cycle + delay
-            if run.plan[-1].cycle + 1 <= limit:
+            if run.end + 1 <= limit:
                 break
             resume = next((number for number in range(window.nth_op + 1, len(run.plan))
                            if run.plan[number].cycle > limit), len(run.plan))
@@ -262,10 +273,10 @@ def check_stops(runs, stop_n, stops):
         window = run.window(first, stop_n)
         if window is not None and window.required:
             errors.append("collar %d: no stop for fail %d (OP %d, element %d) although %d "
-                          "cycles of OPs follow it" % (
+                          "cycles to END follow it" % (
                               collar, window.nth + 1, window.nth_op,
                               run.plan[window.nth_op].elem,
-                              run.plan[-1].cycle - run.plan[window.nth_op].cycle))
+                              run.end - run.plan[window.nth_op].cycle))
     return errors
 
 
