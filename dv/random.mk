@@ -14,7 +14,8 @@ test-random:
 test-stress:
 	$(PYTHON) -m pytest -q dv/tests/test_stress.py
 
-# SOAK_SEEDS seeds from SOAK_FIRST, one simulator per job slot; fails on
-# any failing seed
+# SOAK_SEEDS seeds from SOAK_FIRST, one simulator per job slot, failing on
+# any failing seed. The recipe holds make's own slot, so make -jN runs N - 1
+# seeds at once. Without -j the runner makes HMB_JOBS slots of its own.
 soak:
 	+$(PYTHON) dv/tests/test_random.py $(SOAK_FIRST) $(SOAK_SEEDS)

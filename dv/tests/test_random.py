@@ -5,10 +5,11 @@
 import os
 import random
 import sys
+import time
 
 import cocotb
 import pytest
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, Timer
 
 import diag_env
 import fuse_env
@@ -923,16 +924,41 @@ def start_array(rng, descs, bad):
     return items
 
 
+async def clear_time_zero_preload(env, fuse):
+    """Undo an eFuse preload write taken at time zero; returns the records
+    and stuck masks it changed."""
+    dut = env.dut
+    written = await fuse.array()
+    stuck = {}
+    for index in range(fuse.records):
+        dut.efuse_peek_addr.value = index
+        await Timer(10, unit="ps")
+        if int(dut.efuse_peek_stuck.value):
+            stuck[index] = 0
+    dut.efuse_peek_addr.value = 0
+    if written or stuck:
+        await fuse.reset_with({index: 0 for index in written}, stuck=stuck)
+    return sorted(written), sorted(stuck)
+
+
 async def random_run(dut, seed, steps):
     env = Env(dut)
     dut.efuse_preload_stuck.value = 0
     dut.efuse_peek_addr.value = 0
     fuse = FuseEnv(env)
     await env.start(seed=seed)
+
+    # The preload port is not yet driven at the first clock edge, so its
+    # random initial value can write one record or stuck mask. Such a write
+    # is cleared under a second reset, to start from blank fuses.
+    written, stuck = await clear_time_zero_preload(env, fuse)
     await env.power_on(limit=60000)
     tap = await Tap(dut).start()
     bench = Bench(env, fuse, tap, seed)
     hmb_env.cover_event("reset_power_on")
+    if written or stuck:
+        bench.note("cleared a time-zero preload of records %s, stuck masks %s" % (
+            written, stuck))
     try:
         bench.fail(await hmb_env.image_errors(env, bench.rrf, "power-on on blank fuses: "))
         items = start_array(bench.rng, env.descs, seed % 4)
@@ -1120,16 +1146,18 @@ def soak_main(first, count):
 
     def one(seed):
         label = "soak_%d" % seed
+        start = time.monotonic()
         result = hmb_env.sim_run(hmb_env.TOP_NAME, "hmb_tb_top", "test_random", "soak",
                                  seed=seed, label=label,
                                  extra_env={"HMB_RANDOM_SEED": str(seed)})
-        return seed, result, hmb_env.sim_log(hmb_env.TOP_NAME, label)
+        seconds = time.monotonic() - start
+        return seed, result, seconds, hmb_env.sim_log(hmb_env.TOP_NAME, label)
 
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=hmb_env.JOBS) as pool:
-        for seed, (total, fails), log in pool.map(one, seeds):
+        for seed, (total, fails), seconds, log in pool.map(one, seeds):
             verdict = "passed" if total == 1 and not fails else "FAILED"
-            print("SOAK seed=%d %s" % (seed, verdict), flush=True)
+            print("SOAK seed=%d %s %.0f s" % (seed, verdict, seconds), flush=True)
             if verdict == "FAILED":
                 failed += 1
                 print(hmb_env.failure_text(log), flush=True)
