@@ -57,6 +57,9 @@ class Bench:
         self.tap = tap
         self.seed = seed
         self.rng = random.Random("random-%d" % seed)
+        # Stimulus added later draws from its own generator, so that a seed
+        # keeps its earlier sequence wherever the addition does not act.
+        self.extra = random.Random("random-extra-%d" % seed)
         self.descs = env.descs
         self.nc = env.nc
         self.rrf = {cid: RepairWord() for cid in range(self.nc)}
@@ -87,8 +90,8 @@ class Bench:
     # -------------------------------------------------------------------------
     # Register access over APB or the TAP
     # -------------------------------------------------------------------------
-    def use_tap(self):
-        return self.tap is not None and self.rng.random() < 0.2
+    def use_tap(self, rng=None):
+        return self.tap is not None and (rng or self.rng).random() < 0.2
 
     async def write(self, addr, data, tap=False):
         if tap:
@@ -195,7 +198,7 @@ class Bench:
         if abort_at is not None:
             await ClockCycles(self.env.dut.clk, abort_at)
             busy = bool((await self.env.status()) & ST_BUSY)
-            await self.command(OPC["ABORT"], busy=busy)
+            await self.command(OPC["ABORT"], busy=busy, tap=self.use_tap(self.extra))
             if busy:
                 hmb_env.cover_event("abort_load")
         await self.env.wait_idle(poll=8)
@@ -278,6 +281,8 @@ class Bench:
     async def disturb(self, duration, allow_real):
         """Commands while busy at a random cycle: refused with ERROR.CMD."""
         if self.rng.random() < 0.5 or duration < 60:
+            if duration > 300 and self.extra.random() < 0.5:
+                return await self.idle_only_write(duration)
             return 0
         wait = self.rng.randint(4, max(5, duration // 3))
         await ClockCycles(self.env.dut.clk, wait)
@@ -289,6 +294,32 @@ class Bench:
         self.error_bits |= ERR_CMD
         hmb_env.cover_event("cmd_while_busy")
         self.note("  CMD %d while busy after %d cycles, refused" % (opcode, wait))
+        return wait
+
+    async def idle_only_write(self, duration):
+        """A write to an idle-only register while busy: PSLVERR, no change
+        and no ERROR bit."""
+        env = self.env
+        rng = self.extra
+        element = rng.randrange(16)
+        name, addr = rng.choice([
+            ("BUDGET", REG["BUDGET"]),
+            ("ENABLE", REG["ENABLE"] + 4 * rng.randrange((self.nc + 31) // 32)),
+            ("UC_OPS", REG["UC_OPS"] + 8 * element),
+            ("UC_CTRL", REG["UC_CTRL"] + 8 * element),
+            ("FLOG_CTRL", diag_env.FLOG["CTRL"])])
+        wait = rng.randint(4, max(5, duration // 3))
+        await ClockCycles(env.dut.clk, wait)
+        before = await env.read(addr)
+        if not (await env.status()) & ST_BUSY:
+            return wait
+        data = rng.getrandbits(32)
+        _, refused = await diag_env.raw_access(env, addr, write=True, data=data)
+        after = await env.read(addr)
+        self.note("  %s write %#x at %#x while busy after %d cycles" % (name, data, addr, wait))
+        if not refused or after != before:
+            self.fail(["%s write while busy: PSLVERR %d, %#x before and %#x after" % (
+                name, refused, before, after)])
         return wait
 
 
@@ -361,9 +392,10 @@ async def march_step(bench, opcode):
             if state == TESTING:
                 hmb_env.cover_status(state, name)
         busy = bool((await env.status()) & ST_BUSY)
-        await bench.command(OPC["ABORT"], busy=busy)
-        bench.note("  ABORT %d cycles after the command (%s)" % (
-            delay, "busy" if busy else "idle"))
+        abort_tap = bench.use_tap(bench.extra)
+        await bench.command(OPC["ABORT"], busy=busy, tap=abort_tap)
+        bench.note("  ABORT %d cycles after the command (%s)%s" % (
+            delay, "busy" if busy else "idle", " over the TAP" if abort_tap else ""))
         if busy:
             hmb_env.cover_event("abort_march")
         aborted = busy
@@ -541,6 +573,9 @@ async def diag_step(bench):
     await bench.load_faults(faults)
     abort_at_stop = rng.random() < 0.15
     abort_running = not abort_at_stop and rng.random() < 0.15
+    reset_at = "none"
+    if not abort_at_stop and not abort_running:
+        reset_at = bench.extra.choices(["none", "stop", "running"], [8, 1, 1])[0]
     bench.note("DIAG collars %s budget %d STOP_N %d program %s %s faults %s%s" % (
         collars, budget, stop_n, key, scoreboard.notation(program), bench.faults_text(faults),
         " abort at a stop" if abort_at_stop else (" abort while running" if abort_running
@@ -549,19 +584,37 @@ async def diag_step(bench):
         bench.error_bits |= ERR_WEIGHT
     await env.write(REG["CTRL"], 0)
 
+    was_reset = False
+
     async def on_stop(env, outcome, stop):
+        nonlocal was_reset
         if abort_at_stop:
             diag_env.cover_diag_event("abort_while_stopped")
             return "abort"
+        if reset_at == "stop" and bench.extra.random() < 0.5:
+            env.monitor_on = False
+            bench.note("  reset at stop %d" % (len(outcome.stops) - 1))
+            await reset_and_check(bench, "reset during DIAG")
+            was_reset = True
+            return "leave"
         if rng.random() < 0.2:
             await bench.command(rng.choice(REFUSED_OPCODES[2:] + [1, 2, 3, 4]), busy=True)
             bench.error_bits |= ERR_CMD
         return "resume"
 
     async def after_start(env, outcome):
+        nonlocal was_reset
+        total = sum(len(run.plan) for run in runs) or 1
+        if reset_at == "running":
+            delay = bench.extra.randint(1, total)
+            await ClockCycles(env.dut.clk, delay)
+            env.monitor_on = False
+            bench.note("  reset %d cycles after the command" % delay)
+            await reset_and_check(bench, "reset during DIAG")
+            was_reset = True
+            return
         if not abort_running:
             return
-        total = sum(len(run.plan) for run in runs) or 1
         await ClockCycles(env.dut.clk, rng.randint(1, total))
         if (await env.status()) & ST_BUSY:
             await bench.command(OPC["ABORT"], busy=True)
@@ -570,6 +623,11 @@ async def diag_step(bench):
 
     outcome = await diag_env.run_diag(env, collars, program, stop_n, on_stop=on_stop,
                                       after_start=after_start)
+    if was_reset:
+        values = [await env.read(diag_env.FLOG[reg]) for reg in ("CTRL", "STATUS", "PTR")]
+        bench.fail(["reset during DIAG: FLOG_CTRL, FLOG_STATUS and FLOG_PTR %s after it" % [
+            "%#x" % value for value in values]] if any(values) else [])
+        return
     if outcome.aborted:
         errors = await diag_abort_errors(env, runs, skipped, stop_n, outcome)
     else:
@@ -663,12 +721,15 @@ async def fuse_prog_step(bench):
     abort = rng.random() < 0.3 and len(full.written) > 0
     bench.note("FUSE_PROG with %d records to write at %d%s" % (
         len(full.written), nxt, " and ABORT" if abort else ""))
+    tap = bench.use_tap(bench.extra)
+    if tap:
+        bench.note("  FUSE_PROG over the TAP")
     mark = fuse.mark()
-    await bench.command(OPC["FUSE_PROG"])
+    await bench.command(OPC["FUSE_PROG"], tap=tap)
     if abort:
         await ClockCycles(env.dut.clk, rng.randint(1, 40 * 16 * max(1, len(full.written))))
         busy = bool((await env.status()) & ST_BUSY)
-        await bench.command(OPC["ABORT"], busy=busy)
+        await bench.command(OPC["ABORT"], busy=busy, tap=bench.use_tap(bench.extra))
         if busy:
             fuse_env.cover_event("abort_prog")
     await env.wait_idle(poll=8)
@@ -710,8 +771,11 @@ async def fuse_sense_step(bench):
     model = fuse_model.sense(bench.array, env.descs, words=bench.rrf, records=fuse.records)
     abort = bench.rng.random() < 0.3
     bench.note("FUSE_SENSE on %d records%s" % (model.next, " and ABORT" if abort else ""))
+    tap = bench.use_tap(bench.extra)
+    if tap:
+        bench.note("  FUSE_SENSE over the TAP")
     mark = fuse.mark()
-    await bench.command(OPC["FUSE_SENSE"])
+    await bench.command(OPC["FUSE_SENSE"], tap=tap)
     if abort:
         await ClockCycles(env.dut.clk, bench.rng.randint(1, 3 * max(1, model.next)))
         busy = bool((await env.status()) & ST_BUSY)
