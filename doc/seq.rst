@@ -249,7 +249,9 @@ cycle ``k``.
        from the history and ``bits``, or a ``tag_err`` pulse.
 
 Accepted words leave in arrival order, two cycles after they arrive.
-``bits`` is zero in every cycle without an accepted word.
+``bits`` is zero in every cycle without an accepted word. The bits are
+cleared before their register, so ``valid`` leaves its flop with a small load
+and reaches the fail log macro and the RA1 capture registers within the cycle.
 
 7. Context Registers
 ====================

@@ -317,8 +317,18 @@ module hmb_agen
 
   // fail data is qualified by the flags above and needs no reset
   always_ff @(posedge clk) begin
-    fail_q     <= lane_fail;
-    out_bits_q <= fail_q.bits;
+    fail_q <= lane_fail;
+  end
+
+  // The bits are cleared ahead of their register rather than behind
+  // out_valid_q, because that flop cannot drive every bit of the fail log
+  // and RA1 inputs within the cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n || !(accept && fail_q.valid)) begin
+      out_bits_q <= '0;
+    end else begin
+      out_bits_q <= fail_q.bits;
+    end
   end
 
   always_comb begin
@@ -326,7 +336,7 @@ module hmb_agen
     afail.valid = out_valid_q;
     afail.last  = out_last_q;
     afail.where = hist_rdata;
-    afail.bits  = out_valid_q ? out_bits_q : '0;
+    afail.bits  = out_bits_q;
   end
 
   assign tag_err = tag_err_q;
