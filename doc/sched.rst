@@ -334,3 +334,26 @@ back to back, and while idle they stop when the ready queue is full. The passes 
 read-modify-write at a time, five cycles per memory visited when the port is
 free, and start only after every report of the run is in, so they never meet
 an RA2 write to the same word.
+
+7. Reset
+========
+
+The state machine, the valid bits, pointers and counts of every pipeline
+stage, the slot registers, the status array and the counters are reset. The
+data registers listed below are not, because each is read only under a valid
+bit that is reset, and a reset would add a gate to each of their bits.
+Because a netlist starts with every flop unknown, no unknown value of these
+registers may reach a control decision, a port or a register read.
+
+.. list-table:: Registers without reset
+   :header-rows: 1
+
+   * - Register
+     - Read only while
+   * - ``hmb_sched_pick`` mask copy, current group, output memory
+     - A group is marked left, the current group has bits, ``out_valid``.
+       The mask compare behind ``changed`` waits for the first load.
+   * - ``hmb_sched_prep`` check entry, reads in flight, ready queue
+     - ``check_valid``, ``flight_valid``, the queue count is not zero.
+   * - ``hmb_sched_walk`` drop mask, write data
+     - The walk runs, after the start that loads the mask.

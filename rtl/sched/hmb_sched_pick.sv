@@ -44,9 +44,11 @@ module hmb_sched_pick
   // ===========================================================================
   // Loaded mask and groups left
   // ===========================================================================
-  // The mask copy is read only for groups marked left, so it has no reset.
+  // The mask copy is read only for groups marked left, and by the compare
+  // once a load has filled it, so it has no reset.
   logic [NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_q;
   logic [NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_in;
+  logic                                  mask_valid_q;
   logic [NUM_GROUPS-1:0]                 left_q;
   logic [NUM_GROUPS-1:0]                 group_any;
 
@@ -71,6 +73,14 @@ module hmb_sched_pick
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mask_valid_q <= 1'b0;
+    end else if (load) begin
+      mask_valid_q <= 1'b1;
+    end
+  end
+
   // The compare spans the whole mask, so it is registered and reported one
   // cycle after the change. A compare made in a load cycle is dropped,
   // because that load has already taken the new mask.
@@ -78,7 +88,7 @@ module hmb_sched_pick
     if (!rst_n) begin
       changed <= 1'b0;
     end else begin
-      changed <= (mask_in != mask_q) && !load;
+      changed <= mask_valid_q && (mask_in != mask_q) && !load;
     end
   end
 
