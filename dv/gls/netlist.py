@@ -8,10 +8,16 @@ import pathlib
 import re
 
 CELL_FOLDER = pathlib.Path(os.environ.get("FLOW_HOME", "")) / "platforms" / "asap7" / "verilog" / "stdcell"
-SEQUENTIAL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fake)")
+# ASAP7 flops, latches and clock gates, the macros, and the Yosys internal
+# flops and latches of a generic netlist
+SEQUENTIAL = re.compile(r"^(DFF|DHL|DLL|SDF|ICG|fake|\\\$_(DFF|SDFF|ALDFF|DLATCH))")
 NAME = r"(?:\\\S+|[A-Za-z_][\w$]*)"
 NET = re.compile(r"(%s)\s*(?:\[(\d+)(?::(\d+))?\])?" % NAME)
-INSTANCE = re.compile(r"^\s*([A-Za-z_]\w*)\s+(%s)\s*\((.*?)\);" % NAME, re.S | re.M)
+PARAMETERS = r"(?:#\((?:[^()]|\([^()]*\))*\)\s*)?"
+COMMENT = r"(?:/\*[^*]*\*/\s*)?"
+INSTANCE = re.compile(r"^\s*(%s)\s+%s(%s)\s*%s\((.*?)\);" % (NAME, PARAMETERS, NAME, COMMENT),
+                      re.S | re.M)
+MODULE = re.compile(r"^\s*module\s+(%s)(.*?)endmodule" % NAME, re.S | re.M)
 PIN = re.compile(r"\.(\w+)\(\s*([^()]*?)\s*\)")
 ASSIGN = re.compile(r"^\s*assign\s+(.+?)\s*=\s*(.+?)\s*;", re.M)
 
@@ -51,7 +57,7 @@ def output_pins(paths):
     result = {}
     for path in paths:
         text = pathlib.Path(path).read_text(errors="replace")
-        for module, body in re.findall(r"^\s*module\s+(\w+)(.*?)endmodule", text, re.S | re.M):
+        for module, body in MODULE.findall(text):
             pins = set()
             for line in re.findall(r"^\s*output\s+(?:reg\s+|wire\s+)?(?:\[[^\]]*\]\s*)?([^;]+);",
                                    body, re.M):
@@ -66,7 +72,9 @@ class Netlist:
 
     def __init__(self, path, models=None, top="hmb_top"):
         text = pathlib.Path(path).read_text()
-        if models is None:
+        if models is None and os.environ.get("HMB_GLS_CELLS"):
+            models = os.environ["HMB_GLS_CELLS"].split(os.pathsep)
+        elif models is None:
             models = sorted(CELL_FOLDER.glob("*RVT*.v"))
         outputs = output_pins(models)
         own = output_pins([path])

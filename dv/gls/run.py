@@ -7,6 +7,7 @@ import argparse
 import os
 import pathlib
 import re
+import subprocess
 import sys
 import time
 from xml.etree import ElementTree
@@ -17,6 +18,7 @@ for folder in (GLS, ROOT / "dv" / "tests", ROOT / "dv" / "model"):
     sys.path.insert(0, str(folder))
 
 from hmb_model import BUILDS, build_descriptors  # noqa: E402
+from netlist import COMMENT, PARAMETERS  # noqa: E402
 
 TOP = "hmb_gls_top"
 TEST_MODULE = "gls_top"
@@ -43,10 +45,24 @@ def cell_models(flow_home):
     return files
 
 
+def generic_models():
+    """Yosys models of the internal gates and flops of a generic netlist."""
+    try:
+        share = subprocess.run(["yosys-config", "--datdir"], check=True, capture_output=True,
+                               text=True).stdout.strip()
+    except (OSError, subprocess.CalledProcessError) as error:
+        raise SystemExit("yosys-config failed: %s" % error)
+    path = pathlib.Path(share) / "simcells.v"
+    if not path.exists():
+        raise SystemExit("Yosys cell models not found in %s" % share)
+    return [path]
+
+
 def defined_modules(paths):
     names = set()
     for path in paths:
-        names.update(re.findall(r"^\s*module\s+(\w+)", path.read_text(errors="replace"), re.M))
+        names.update(re.findall(r"^\s*module\s+(\\\S+|\w+)", path.read_text(errors="replace"),
+                                re.M))
     return names
 
 
@@ -74,7 +90,8 @@ def macro_models(needed, given):
 def instantiated_types(netlist):
     """Cell and macro types instantiated in the netlist."""
     text = netlist.read_text()
-    return set(re.findall(r"^\s*([A-Za-z_]\w*)\s+(?:\\\S+|[A-Za-z_]\w*)\s*\(", text, re.M)) - {
+    return set(re.findall(r"^\s*(\\\S+|[A-Za-z_]\w*)\s+%s(?:\\\S+|[A-Za-z_]\w*)\s*%s\(" % (
+        PARAMETERS, COMMENT), text, re.M)) - {
         "module", "input", "output", "wire", "assign", "inout", "reg"}
 
 
@@ -107,12 +124,12 @@ def parameters(build):
     }
 
 
-def plant_x(netlist, port, out):
+def plant_x(netlist, port, out, cells):
     """Copy of the netlist whose flop nearest to port[0] loads x; returns the
     copy and the flop's instance name."""
     from netlist import Netlist
 
-    parsed = Netlist(netlist)
+    parsed = Netlist(netlist, cells)
     found, _ = parsed.flops_behind(port, 0, limit=1)
     if not found or found[0][1] in parsed.modules:
         raise SystemExit("no flop of the top module behind %s in %s" % (port, netlist))
@@ -164,6 +181,8 @@ def main():
                              "the netlist, and pass only when the X check names PORT and that flop")
     parser.add_argument("--rtl", action="store_true",
                         help="run the same test on the build's RTL under Verilator")
+    parser.add_argument("--generic", action="store_true",
+                        help="the netlist holds Yosys internal cells, simulated with simcells.v")
     args = parser.parse_args()
     if args.rtl:
         return run_rtl(args.build)
@@ -171,18 +190,18 @@ def main():
     if args.netlist is None:
         parser.error("--netlist is required without --rtl")
     flow_home = os.environ.get("FLOW_HOME")
-    if not flow_home:
+    if not flow_home and not args.generic:
         raise SystemExit("FLOW_HOME must name the OpenROAD flow")
     netlist = args.netlist.resolve()
     if not netlist.exists():
         raise SystemExit("netlist %s not found" % netlist)
+    cells = generic_models() if args.generic else cell_models(flow_home)
     planted = None
     if args.plant_x:
-        netlist, planted = plant_x(netlist, args.plant_x, args.out.resolve())
+        netlist, planted = plant_x(netlist, args.plant_x, args.out.resolve(), cells)
         print("gls: %s loads x in %s" % (planted, netlist))
 
     # every instantiated type needs a model
-    cells = cell_models(flow_home)
     types = instantiated_types(netlist)
     models = macro_models(types - defined_modules(cells + HARNESS),
                           [path.resolve() for path in args.models])
@@ -222,7 +241,8 @@ def main():
             build_dir=str(out / "sim"),
             test_dir=str(out),
             results_xml=str(results),
-            extra_env={"HMB_GLS_NETLIST": str(netlist)},
+            extra_env={"HMB_GLS_NETLIST": str(netlist),
+                       "HMB_GLS_CELLS": os.pathsep.join(str(path) for path in cells)},
             log_file=str(out / "sim.log"),
         )
     except (SystemExit, RuntimeError):
