@@ -144,9 +144,9 @@ The findings and their status are listed in the table below.
      - In a flat gate netlist of the pnr build started from X, the ENABLE change flag of the scheduler's pick stage (``prep_changed``) stayed unknown from reset until the first mask load, 260 cycles later, because its compare read the mask copy, which has no reset. The first idle cycle restarts the preparation whatever the flag, so the run went on, but the flag is control state.
      - Low
      - The compare waits for a valid bit that is reset and set by the first load. The registers left without reset, and the valid bits that guard them, are listed in the scheduler notes.
-     - ``make gls-generic`` and ``make gls``, and ``test_top.py`` and ``test_power_on.py`` with their cycle figures unchanged.
+     - ``make gls-generic`` and ``make gls`` (pass, power-on in 268 cycles), and ``test_top.py`` and ``test_power_on.py``.
    * - R-25
      - Pre-placement timing of ``make synth-pnr`` missed the 2.083 ns clock by 467 ps on three paths from ``out_valid_q`` of the slot 0 address generator, to a fail log macro data pin and to two RA1 slice 0 flops. That flop cleared every bit of ``afail.bits`` behind it, so it drove the whole data width through two or three cells.
      - Medium
      - The bits are cleared ahead of their register by the accept term, and ``out_valid_q`` drives the valid flag alone. The fail path latency is unchanged, and ``bits`` is still zero in every cycle without an accepted word.
-     - ``make synth-pnr`` (worst slack) and ``test_seq.py``, ``test_top.py``.
+     - ``make synth-pnr``, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
