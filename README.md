@@ -119,7 +119,8 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make coverage` | merge and report of the line, branch and cover point data that `make test` writes (run `make test` first) |
 | `make synth` | OpenROAD flow synthesis of the pnr and full builds, one module per unit, with pre-placement timing at the slow corner |
 | `make pnr` | unit-by-unit layout of the pnr build (`make pnr PNR_UNIT=<unit>` for one unit), reported by `syn/pnr_report.py` |
-| `make gls` | the synthesized pnr netlist in Icarus from X, with the X check of the control outputs and one top-level test (`make gls-rtl` runs the same test on the RTL) |
+| `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=<build>` | synthesis and pre-placement timing of one layout unit with a chosen build, used for the full build |
+| `make gls` | the synthesized pnr netlist in Icarus from X, with the X check of the control outputs and one top-level test (`make gls-rtl` runs the same test on the RTL, `make gls-generic` on a flat netlist of Yosys gates) |
 | `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants` from a clean clone |
 
 ## Measured Results
@@ -155,9 +156,22 @@ on an 8-core machine, which also ran two layout runs at the lowest priority.
 | Mutants with a kill on record | 29 of 29 killed, 1,980 s | `make mutants-ci` |
 | CI wall time, all six targets in parallel | 2,581 s (CPU time 15,177 s) | `bash .ci/run` |
 
-The whole mutant table (deliberate test bugs, `dv/mutants/results.rst`) has
-45 rows: 29 killed on this release's RTL, 7 proved equivalent by eqy (`make mutants-proofs`, outside CI), 2 waived with
-a reason, 1 surviving and 6 not yet run.
+The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 58
+rows, each run by `make mutants` from one mutated copy in which every row sits
+behind a runtime selector. One run of the whole table on this release's RTL,
+outside CI with three jobs on a shared machine, killed 49 rows, proved 8
+equivalent with eqy and left M35 as the only waived row, with no row open or
+without a verdict, in 1,361 s of wall time and 2,678 s of CPU time. Rows
+M51 to M55 restore the five rows that had left the table when their lines
+moved, each with its original fault on the line that now does that job, and
+M56 to M63 were drawn on the RTL changed since the previous draw.
+
+`make soak` ran the random regression on seeds 101 to 132. The first run
+failed seeds 114 and 129, both on testbench faults (an eFuse preload write at
+time 0 before the testbench drove the preload pins, and a diagnosis model
+that placed END right after the last operation instead of after a trailing
+pause). After the fixes, all 32 seeds passed in a second run, 62 to 309 s
+each.
 
 ## Synthesis
 
@@ -168,37 +182,43 @@ mapping, and the per-unit figures come from the same netlist. The netlist is
 timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
-pnr half of `make synth`), on a machine shared with other builds. That run
-used the RTL with the x sources removed, but before the collar geometry
-parameter, the first-batch pick, the spare count table, the TAP refusal and
-the 11-bit fuse record counts.
+pnr half of `make synth`) on the RTL of this release, on a machine shared
+with other builds and layout runs.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 184,071 |
-| Flops | 22,487 |
+| Cells | 184,975 |
+| Flops | 22,710 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
-| Area | 25,805 um2 |
-| Worst setup slack | -467 ps, 3 failing endpoints (TNS -1,162 ps) |
-| Worst paths | `out_valid_q` of the slot 0 address generator to a fail log macro data pin and to two RA1 slice 0 flops, 2 or 3 cells deep |
-| Run time, peak memory | 5,109 s in all (netlist 4,751 s at 0.73 GB, timing 247 s at 1.07 GB, units 109 s at 1.64 GB) |
+| Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
+| Area | 25,980 um2 |
+| Worst setup slack | +498 ps, no failing endpoint |
+| Worst paths | `func_wdata[164]` to `mem_wdata[214]` through a collar, 8 cells deep, and the APB address register to the microcode operation flags of slot 0, 34 cells deep (+512 ps) |
+| Run time, peak memory | 4,445 s in all (netlist 4,040 s at 0.77 GB, timing 184 s at 1.06 GB, units 105 s at 1.64 GB) |
 
 The cells and flops of each unit in that run are given below.
 
 | Unit | Cells | Flops | Area (um2) | Worst register path slack |
 |---|---|---|---|---|
-| collars | 21,774 | 2,679 | 2,823 | +1,375 ps |
-| test bus | 5,694 | 3,091 | 1,399 | +1,580 ps |
-| scheduler | 5,407 | 789 | 706 | +938 ps |
-| sequencer, generators | 37,946 | 2,740 | 4,688 | -467 ps |
-| RA1 slice 0 | 29,324 | 2,898 | 3,811 | +853 ps |
-| RA1 slice 1 | 29,294 | 2,898 | 3,802 | +833 ps |
-| RA2 | 30,369 | 3,251 | 4,163 | +1,092 ps |
-| repair register file | 1,435 | 159 | 420 | +1,029 ps |
-| distribution | 11,536 | 2,212 | 1,634 | +1,018 ps |
-| access | 4,264 | 571 | 562 | +577 ps |
-| fuse | 6,081 | 1,149 | 880 | +1,011 ps |
-| fail log | 497 | 50 | 885 | +1,410 ps |
+| collars | 21,695 | 2,664 | 2,820 | +1,402 ps |
+| test bus | 5,710 | 3,080 | 1,399 | +1,598 ps |
+| scheduler | 6,675 | 958 | 866 | +941 ps |
+| sequencer, generators | 38,108 | 2,740 | 4,696 | +887 ps |
+| RA1 slice 0 | 29,100 | 2,888 | 3,800 | +759 ps |
+| RA1 slice 1 | 29,221 | 2,888 | 3,802 | +819 ps |
+| RA2 | 29,775 | 3,251 | 4,122 | +1,087 ps |
+| repair register file | 1,627 | 255 | 467 | +1,032 ps |
+| distribution | 11,460 | 2,212 | 1,626 | +1,013 ps |
+| access | 4,531 | 571 | 583 | +512 ps |
+| fuse | 6,122 | 1,153 | 882 | +1,083 ps |
+| fail log | 500 | 50 | 886 | +1,405 ps |
+| top level | 451 | 0 | 33 | |
+
+The previous release missed 2.083 ns by 467 ps on three paths from the
+valid flag of the slot 0 address generator, which also cleared the 34 fail
+bits of its output register. The fail bits are now cleared by the accept
+term ahead of their register, so the flag drives only the valid bit, and
+that path keeps +887 ps.
 
 ### Full build
 
@@ -279,25 +299,35 @@ stopped to its rerun.
 | repair register file | 4,204, 0 | 0 | +275 ps, 0 | +5.6 ps, 0 | 51.1% | 3,389 | 1:21:14, 3.1 GB |
 | access | 5,942, 0 | 0 | +221 ps, 0 | +20.3 ps, 0 | 22.7% | 5,399 | 1:27:02, 3.1 GB |
 
+## Gate-Level Test
+
+`make gls` runs the netlist of `make synth-pnr` above in Icarus with the
+ASAP7 cell models and the project's macro and eFuse models, every flop
+starting at X. It passed: power-on ended after 268 cycles as in the RTL, and
+the test ran 1,674 cycles (reset, fuse sense and load, a March C with a
+stuck-at fault and a repair on two collars of different distances and read
+latencies, with the RTL test's checks), with every checked output known in
+1,664 of them. `make gls-generic` passed the same test on a flat netlist of
+Yosys gates. The X trace of `make gls-xcheck`, which plants an X on `pready`
+and follows it back to its flops, stops at a submodule pin of the
+hierarchical netlist and does not run on it.
+
 ## Known Issues
 
 Each line gives an open item and its reason. A failing test case would be
 listed in `dv/tests/known_issues.py`, run in every `make test` and reported
 there as an expected failure. No case is listed in this release.
 
-- The full build has no synthesis figures. `make synth-full` read the design in 19:47 at 4.23 GB, before the collar geometry parameter, so its 256 collars stayed 256 modules. It was stopped after about 25 minutes of mapping, when the machine's free memory fell below what a layout run beside it needed. The full build therefore has no cell count, unit table, test bus flop count or timing, and its expected risks (the first-batch pick and ENABLE handling over 256 memories, the spare count table, the test bus root merge, the repair register file and distribution over 256 words, the fuse merge) are untimed.
-- The first-batch pick and the spare count table have not been synthesized in any build. The budget stage of the pick adds the weights of up to eight candidates and compares each running sum with BUDGET in one cycle, which may not fit 2.083 ns and may need a stage of its own.
-- No synthesis has been run with the collar geometry parameter. A Yosys run of the flow's collar merge on the elaborated design, outside the make targets, gave 15 collar modules for the 15 geometries of the pnr build and 22 for the 22 of the full build.
-- The pnr build misses 2.083 ns before placement by 467 ps on 3 endpoints (TNS -1,162 ps) in `make synth-pnr`. The paths start at `out_valid_q` of the slot 0 address generator and end at a fail log macro data pin and at two RA1 slice 0 flops, 2 or 3 cells deep, so the unbuffered fan-out of that flop is the likely cause. It has not been fixed.
+- The full build has not been synthesized whole. `make synth-full` was started once more in this release and stopped after 64 minutes, still reading the design (3.4 GB), when the machine's free memory fell to 2 GB beside the layout runs and the regression. `make synth-unit` gives figures for the scheduler, the test bus, the repair register file, the distribution and the fuse controller of the full build, all with positive slack (see Full build above). The collars, the sequencer with its generators, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have no figures.
 - The area audit of the sequencer with its generators, the distribution and the collars has not been done beyond the macro mapping.
 - `make pnr` has taken only the fail log, the repair register file and the access unit to the end, all on the RTL before this release's changes. RA1 slice 0 (second run) reached detailed routing with no setup or hold violation after global routing and was stopped there. The test bus (second run) stopped in clock tree synthesis, because hold repair hit its buffer cap: the unit's input minimum delays are taken from the ideal clock edge while its clock tree delays the first-stage registers by up to about 300 ps, which left 3,517 hold endpoints (-268 ps) and stopped at -114 ps after 18,908 buffers. Measuring the unit port delays from the unit's clock arrival, or signing off boundary hold at the top level, is needed and not done. RA2, the scheduler, the collars, RA1 slice 1, the sequencer, the distribution and the fuse controller have not been run in this release.
-- `make gls` does not pass. On the netlist of `make synth-pnr` above, power-on ends after 268 cycles as in the RTL, and the TEST and REPAIR phases pass their checks, but the CNT_REPAIR read in cycle 1,475 returns X in bit 10. The memory index of the scheduler's abort walker, which had no reset and is in that counter's fan-in, is now reset, but the netlist has not been synthesized again, and other flops without reset (the scheduler's queue and in-flight entries) are in the same fan-in. The X trace of `dv/gls/netlist.py` stops at the output pin of a submodule in the hierarchical netlist. `make gls-rtl` passes.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
-- The mutant table has no rows for this release's RTL (the first-batch pick, the spare count table, the collar ID input, the TAP refusal, the 11-bit record counts and the x source fixes). Mutants M41 to M46 (fuse record check, RRF_CMD refusal and TAP acknowledge) have not been run. M48 (RAM wrapper tile address) survives, because no test runs a 256-collar build with the macro models. M04 and M35 are waived with their reasons in `dv/mutants/results.rst`.
+- Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
 - The clean-clone `.ci/run` took 2,581 s on 8 CPUs (test 2,446 s, mutants-ci 1,980 s, in parallel), over the 30-minute aim, with two low-priority layout runs beside it. No run restricted to two CPUs has been made, so the 90-minute aim on two CPUs is not shown met.
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
 - The sweep build's model simulates at about 90 to 150 cycles a second, so `make test-load` stays outside the regression. It ran once on this release's fuse and test changes, before the first-batch pick and the collar geometry parameter were merged: 5 passed in 1,519 s, after a model build of 1,821 s.
-- `make soak` has not been run in this release.
+- The random regression does not draw the 16K-word collar, caps plans at 9,000 operations and DIAG at four memories, uses at most 7 of the 16 microcode elements, never sends DIAG, RESUME, register reads, RRF writes or microcode loads over the TAP, never accesses over APB and the TAP at once, and has no `trst_n` or `clk` reset during a pending transfer, no stuck fuse bits and no functional-port traffic while a command runs.
+- Every top-level test starts with the eFuse model's preload inputs at random values, and a preload write at time 0 can change a fuse record before the testbench drives them. The random regression clears such a write with a second reset. The other tests do not clear it, and have passed on their fixed initial-state seeds.
 - After an ABORT that drops spares, the random regression compares only the first march when the spare order differs (verification plan, section 4.8).
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
