@@ -49,7 +49,7 @@ help:
 # -----------------------------------------------------------------------------
 # Lint
 # -----------------------------------------------------------------------------
-lint: lint-verilator lint-slang lint-sva lint-format
+lint: lint-verilator lint-slang lint-sva lint-format pnr-lint
 
 lint-verilator: $(LINT_VERILATOR)
 

@@ -104,7 +104,7 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 
 | Command | Action |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on every build, the checkers, Verible format check |
+| `make lint` | Verilator `-Wall` and slang on every build, the checkers and the layout wrappers, Verible format check |
 | `make elab` | Yosys elaboration of every build, fails on any latch, loop, undriven or multiply driven net, and on any x constant that reaches a cell in the pnr build |
 | `make elab-x` | the x constant check on every build, with and without the macros, outside CI |
 | `make test` | every unit bench and top-level test (`python -m pytest dv`) |
