@@ -941,8 +941,10 @@ Every row test first runs on the mutated copy with selector 0. A test that
 fails there kills nothing, and its rows are not run. Once a test has passed,
 each of its rows runs it with its own selector (``HMB_PLUSARGS``) in run
 folders of its own (``HMB_RUN_TAG``). The test runs under pytest with ``-x``
-and a wall-clock limit (``--timeout``, 1,200 s by default, and 3,600 s for
-the selector 0 runs, which wait on each other's model builds).
+and a wall-clock limit (``--timeout``, which ``make mutants`` sets to 3,600 s
+through ``MUTANT_TIMEOUT`` because the limit also counts the wait for a job
+slot, and ``--baseline-timeout``, 3,600 s, for the selector 0 runs, which
+wait on each other's model builds).
 ``MUTANT_JOBS`` rows run at a time (2 by default), and their builds and
 simulators share the ``HMB_JOBS`` job slots.
 

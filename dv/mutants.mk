@@ -2,10 +2,13 @@
 # mutants.mk : mutant runs against the table
 # =============================================================================
 
-PYTHON       ?= python3
-BUILD_DIR    ?= build
-MUTANT_JOBS  ?= 2
-MUTANT_RUN    = HMB_BUILD=$(abspath $(BUILD_DIR)) $(PYTHON) dv/mutants/run.py
+PYTHON         ?= python3
+BUILD_DIR      ?= build
+MUTANT_JOBS    ?= 2
+# A row's wall-clock limit also counts its wait for a job slot, which on two
+# CPUs can last as long as the longest regression test beside it.
+MUTANT_TIMEOUT ?= 3600
+MUTANT_RUN      = HMB_BUILD=$(abspath $(BUILD_DIR)) $(PYTHON) dv/mutants/run.py
 
 .PHONY: mutants mutants-text mutants-proofs
 
@@ -14,11 +17,11 @@ MUTANT_RUN    = HMB_BUILD=$(abspath $(BUILD_DIR)) $(PYTHON) dv/mutants/run.py
 # -----------------------------------------------------------------------------
 # Rows behind the runtime selector share one build per test model
 mutants:
-	$(MUTANT_RUN) -j $(MUTANT_JOBS)
+	$(MUTANT_RUN) -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
 # every row in a copy of its own, to compare with the switched run
 mutants-text:
-	$(MUTANT_RUN) -j $(MUTANT_JOBS) --text
+	$(MUTANT_RUN) -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --text
 
 # -----------------------------------------------------------------------------
 # Proofs
