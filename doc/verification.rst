@@ -606,7 +606,15 @@ The stimulus is drawn as follows.
   initial contents (all zero, all one and two random fills) under any repair
   the command can apply.
 * A command, ENABLE and the LOAD write go over the TAP in one case of five,
-  and over APB otherwise.
+  and over APB otherwise. ABORT of a TEST, REPAIR, LOAD or FUSE_PROG, and
+  FUSE_PROG and FUSE_SENSE themselves, can also go over the TAP.
+* A DIAG step can end in a ``rst_n`` pulse while the march runs or at a
+  stop, after which FLOG_CTRL, FLOG_STATUS and FLOG_PTR must read zero.
+* While a command runs, writes to registers that accept writes only while
+  idle must be refused with PSLVERR, leave the register unchanged and set no
+  ERROR bit.
+* These further draws come from a generator of their own, so that a seed
+  keeps its earlier sequence where none of them is drawn.
 
 ``make test-random`` runs seeds 1 to 4 (``seed_1`` to ``seed_4``, nine steps
 each), which are part of ``make test``. ``make soak`` runs ``SOAK_SEEDS``
