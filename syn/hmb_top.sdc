@@ -61,6 +61,10 @@ foreach port [all_outputs] {
 set tck_inputs  [hmb_ports_present {trst_n tms tdi}]
 set tck_outputs [hmb_ports_present {tdo tdo_en}]
 
+# The input delays start at the ideal edge. Once a layout unit has its clock
+# tree, syn/pnr/hold.tcl moves their reference to the unit's earliest register
+# clock arrival, because the launching register in the chip sits on the same
+# tree. Output delays keep the ideal edge, the harder case for setup.
 if { [lsearch -exact $clocks clk] >= 0 } {
   if { [llength $clk_inputs] > 0 } {
     set_input_delay -clock clk -max $clk_in_max $clk_inputs

@@ -65,7 +65,9 @@ export SKIP_REPORT_METRICS = 1
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN ?= 10
 
-# Hold buffers may reach this percentage of the instances (hold.tcl).
+# Before each repair after the clock tree, hold.tcl takes the input delays
+# from the clock tree and lets hold buffers reach this percentage of the
+# instances.
 export HMB_HOLD_BUFFER_PERCENT ?= 100
 export PRE_CTS_TCL             = $(HMB_ROOT)/syn/pnr/hold.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(HMB_ROOT)/syn/pnr/hold.tcl

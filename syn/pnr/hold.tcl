@@ -70,11 +70,10 @@ proc hmb_reference_inputs { } {
 }
 
 # -----------------------------------------------------------------------------
-# Hold buffer cap
+# Repair
 # -----------------------------------------------------------------------------
-# The flow's cap of 20% of the instances stopped the small units with macros
-# while their inputs were launched at the ideal clock edge. The cap is kept
-# raised (HMB_HOLD_BUFFER_PERCENT) until those units have been laid out again.
+# The flow caps hold buffers at 20% of the instances, which the small units
+# with macros have exceeded, so the cap is raised to HMB_HOLD_BUFFER_PERCENT.
 if { [info procs hmb_flow_repair_timing_helper] == "" } {
   rename repair_timing_helper hmb_flow_repair_timing_helper
 }
