@@ -135,22 +135,68 @@ and a unit without them skips them. The delays are listed below.
      - -500 ps
      - 6,000 ps
 
-At a unit boundary the input delays are taken from the ideal clock edge,
-while the unit's own clock tree delays every capturing flop and macro. An
-input that reaches a register with little logic therefore needs hold
-buffers in the unit run that the whole design would not need. The flow's
-hold repair inserts them, with its buffer cap raised to 100% of the
-instances (``syn/pnr/hold.tcl``) because the small units with macros exceed
-the flow's default of 20%. The hold margin is 10 ps.
+3.3 Input clock reference
+-------------------------
 
-The repair stops the run with an error when it reaches the cap. On the test
-bus the first stage of every hop pipeline samples a unit input with no logic
-in between. After clock tree synthesis 3,517 endpoints failed hold, the worst
-of them these stages at up to -268 ps (TNS -752 ns). The repair reached the cap at 18,908 buffers
-(+32% area) with -114 ps left, so that unit stops in clock tree synthesis
-under these constraints.
+The port delays are given against the ideal clock edge, which is what
+synthesis and placement see. In the chip every unit input is launched by a
+register of another unit whose clock comes from the same tree as the unit's
+own registers, so the launch is delayed by the tree as well. Once a layout unit
+has its clock tree, ``syn/pnr/hold.tcl`` therefore takes every input delay
+from the clock arrival at the unit's earliest register clock pin
+(``set_input_delay -reference_pin``). The pin is the one with the smallest
+clock arrival over both corners. It is chosen before the repair after clock
+tree synthesis and chosen again before the repair after global routing. The
+written SDC carries the reference to the routed design and to
+``syn/pnr/signoff.tcl``, where its latency comes from the extracted
+parasitics at each corner.
 
-3.3 Clock crossing
+The reference changes the checks as listed below.
+
+.. list-table:: Checks with the input clock reference
+   :header-rows: 1
+
+   * - Check
+     - Ideal edge
+     - Clock tree reference
+   * - Input hold
+     - Launch 50 ps after the ideal edge, capture after the full clock
+       latency of the register
+     - Launch 50 ps after the earliest register clock, so only the skew
+       within the unit is left against it
+   * - Input setup
+     - Launch 625 ps after the ideal edge
+     - Launch 625 ps after the earliest register clock, later by its latency
+   * - Outputs
+     - Ideal edge
+     - Ideal edge, unchanged
+   * - Register to register
+     - Clock tree
+     - Clock tree, unchanged
+
+Because the earliest register is the reference, no capture in the unit is
+clocked before the launch, and setup at the inputs is never easier than
+with the ideal edge. The output delays keep the ideal edge, which is the
+harder case for setup. A combinational path from an input to an output would
+be launched at the reference and captured at the ideal edge, so its hold check
+would be looser by the reference latency. The synthesized test bus has no
+such path, and the other units have not been checked for one. The skew
+between units is left to the top level.
+
+The flow's hold repair inserts the buffers that are still needed, with its
+buffer cap raised to 100% of the instances (``syn/pnr/hold.tcl``) because
+the small units with macros exceed the flow's default of 20%. The hold margin
+is 10 ps. The repair stops the run with an error when it reaches the cap.
+
+With the ideal edge the test bus stopped in clock tree synthesis in
+``make pnr PNR_UNIT=tbus``. The first stage of every hop pipeline samples a
+unit input with no logic in between, and after clock tree synthesis 3,517
+endpoints failed hold, the worst of them these stages at up to -268 ps (TNS
+-752 ns). The repair reached the cap at 18,908 buffers (+32% area) with
+-114 ps left.
+TBUS_RESULT
+
+3.4 Clock crossing
 ------------------
 
 The exceptions are listed below. They apply only where both clocks exist.
@@ -275,7 +321,7 @@ unit figures come from ``syn/pnr/signoff.tcl`` and from the router's metrics.
 Detailed routing takes most of the remaining time. The fail log routes about
 2,900 nets on a die of 49.5 um square that is mostly its three macros, and its
 router spent 24 minutes of CPU time, three quarters of it in the first two
-passes. More than half of its instances are hold buffers (section 3.2). A
+passes. More than half of its instances are hold buffers (section 3.3). A
 larger core (20% utilization, or 25% with 5 um macro halos) made the first
 pass slower, so the floorplan is kept.
 

@@ -12,6 +12,7 @@
 proc hmb_earliest_sink { clock } {
   set earliest ""
   set earliest_arrival 0.0
+  sta::find_timing
   foreach pin [all_registers -clock $clock -clock_pins] {
     set path [sta::vertex_worst_arrival_path [lindex [$pin vertices] 0] min]
     if { $path == "NULL" } {
@@ -35,7 +36,7 @@ proc hmb_reference_inputs { } {
     }
     lassign [hmb_earliest_sink $clock] pin arrival
     if { $pin == "" } {
-      continue
+      error "hmb: no clock arrival at a register of $name"
     }
     dict set references $name [get_full_name $pin]
     puts "hmb: $name inputs referenced to [get_full_name $pin]\
@@ -58,9 +59,6 @@ proc hmb_reference_inputs { } {
     }
     if { ![regexp $pattern $line -> delay clock min_max port] } {
       error "hmb: unparsed input delay: $line"
-    }
-    if { ![dict exists $references $clock] } {
-      continue
     }
     set_input_delay $delay -clock [get_clocks $clock] $min_max \
       -reference_pin [get_pins [dict get $references $clock]] [get_ports $port]
