@@ -174,27 +174,47 @@ The reference changes the checks as listed below.
      - Clock tree
      - Clock tree, unchanged
 
-Because the earliest register is the reference, no capture in the unit is
-clocked before the launch, and setup at the inputs is never easier than
-with the ideal edge. The output delays keep the ideal edge, which is the
-harder case for setup. A combinational path from an input to an output would
-be launched at the reference and captured at the ideal edge, so its hold check
-would be looser by the reference latency. The synthesized test bus has no
-such path, and the other units have not been checked for one. The skew
-between units is left to the top level.
+No register of the unit is clocked before the reference at the corner where
+it was picked, and setup at the inputs is never easier than with the ideal
+edge. The output delays keep the ideal edge, which is the harder case for
+setup. A combinational path from an input to an output would be launched at
+the reference and captured at the ideal edge, so its hold check would be
+looser by the reference latency. The synthesized test bus has no such path,
+and the other units have not been checked for one. The skew between units is
+left to the top level.
 
 The flow's hold repair inserts the buffers that are still needed, with its
 buffer cap raised to 100% of the instances (``syn/pnr/hold.tcl``) because
 the small units with macros exceed the flow's default of 20%. The hold margin
 is 10 ps. The repair stops the run with an error when it reaches the cap.
 
-With the ideal edge the test bus stopped in clock tree synthesis in
-``make pnr PNR_UNIT=tbus``. The first stage of every hop pipeline samples a
-unit input with no logic in between, and after clock tree synthesis 3,517
-endpoints failed hold, the worst of them these stages at up to -268 ps (TNS
--752 ns). The repair reached the cap at 18,908 buffers (+32% area) with
--114 ps left.
-TBUS_RESULT
+The first stage of every hop pipeline of the test bus samples a unit input
+with no logic in between. With the ideal edge that unit stopped in clock tree
+synthesis, because the hold repair reached its cap. The hold repair after
+clock tree synthesis gave the figures below in ``make pnr PNR_UNIT=tbus``.
+
+.. list-table:: Test bus hold repair after clock tree synthesis
+   :header-rows: 1
+
+   * - Figure
+     - Ideal edge
+     - Clock tree reference
+   * - Endpoints below the 10 ps hold margin
+     - 3,517
+     - 205
+   * - Worst hold slack before the repair
+     - -268 ps (TNS -752 ns)
+     - +0.1 ps
+   * - Hold buffers
+     - 18,908 (+32% area), cap reached
+     - 205 (+0.4% area)
+   * - Worst hold slack after the repair
+     - -114 ps
+     - +10.0 ps
+
+The reference pin had a clock arrival of 177 ps at the fast corner after clock
+tree synthesis and 150 ps after global routing. The repair after global
+routing found no setup or hold violation.
 
 3.4 Clock crossing
 ------------------

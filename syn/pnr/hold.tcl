@@ -8,7 +8,7 @@
 # In the chip every unit input is launched by a register on the same clock
 # tree, so once the unit's own tree exists the input delays of each clock are
 # taken from the clock arrival at its earliest register clock pin. The pin is
-# chosen again before every repair because the tree changes with routing.
+# chosen again before every repair because routing changes the clock arrivals.
 proc hmb_earliest_sink { clock } {
   set earliest ""
   set earliest_arrival 0.0
