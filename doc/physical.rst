@@ -214,7 +214,11 @@ clock tree synthesis gave the figures below in ``make pnr PNR_UNIT=tbus``.
 
 The reference pin had a clock arrival of 177 ps at the fast corner after clock
 tree synthesis and 150 ps after global routing. The repair after global
-routing found no setup or hold violation.
+routing found no setup or hold violation. With the extracted parasitics of the
+routed unit the reference pin was 3.2 ps later than the earliest register
+(122.5 ps against 119.3 ps at the fast corner), which is well inside the worst
+input hold slack of +29.0 ps. These two figures were taken with OpenSTA on the
+results of ``make pnr PNR_UNIT=tbus``, outside the make targets.
 
 3.4 Clock crossing
 ------------------

@@ -221,13 +221,15 @@ before its spare count table, the access unit before the TAP refusal), with
 the figures below. The access unit runs at 20% utilization, because its
 ports did not fit the edge of a smaller die. The run times of the repair
 register file and the access unit add a first detailed routing that was
-stopped to its rerun.
+stopped to its rerun. The test bus was laid out on this release's RTL with
+the input clock reference of `doc/physical.rst` (section 3.3).
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|
 | fail log | 2,869, 0 | 0 | +964 ps, 0 | +3.1 ps, 0 | 46.6% | 2,487 | 0:37:30, 2.1 GB |
 | repair register file | 4,204, 0 | 0 | +275 ps, 0 | +5.6 ps, 0 | 51.1% | 3,389 | 1:21:14, 3.1 GB |
 | access | 5,942, 0 | 0 | +221 ps, 0 | +20.3 ps, 0 | 22.7% | 5,399 | 1:27:02, 3.1 GB |
+| test bus | 19,623, 0 | 0 | +775 ps, 0 | +18.6 ps, 0 | 45.1% | 17,849 | 1:54:34, 8.2 GB |
 
 ## Known Issues
 
@@ -240,7 +242,7 @@ there as an expected failure. No case is listed in this release.
 - No synthesis has been run with the collar geometry parameter. A Yosys run of the flow's collar merge on the elaborated design, outside the make targets, gave 15 collar modules for the 15 geometries of the pnr build and 22 for the 22 of the full build.
 - The pnr build misses 2.083 ns before placement by 467 ps on 3 endpoints (TNS -1,162 ps) in `make synth-pnr`. The paths start at `out_valid_q` of the slot 0 address generator and end at a fail log macro data pin and at two RA1 slice 0 flops, 2 or 3 cells deep, so the unbuffered fan-out of that flop is the likely cause. It has not been fixed.
 - The area audit of the sequencer with its generators, the distribution and the collars has not been done beyond the macro mapping.
-- `make pnr` has taken only the fail log, the repair register file and the access unit to the end, all on the RTL before this release's changes and with their inputs launched at the ideal clock edge. RA1 slice 0 (second run) reached detailed routing with no setup or hold violation after global routing and was stopped there. Every unit now takes its input delays from its earliest register clock once the clock tree exists (`doc/physical.rst`, section 3.3). With that, `make pnr PNR_UNIT=tbus` inserted 205 hold buffers in the test bus after clock tree synthesis, where it had stopped at the buffer cap before, and found no setup or hold violation after global routing. Its detailed routing had not ended at this release, with 7,276 violations after the first pass, so it has no routed figures. RA2, the scheduler, the collars, RA1 slice 1, the sequencer, the distribution and the fuse controller have not been run in this release.
+- `make pnr` has taken only the fail log, the repair register file, the access unit and the test bus to the end. The first three ran on the RTL before this release's changes and with their inputs launched at the ideal clock edge, and have not been laid out again with the input clock reference. RA1 slice 0 (second run) reached detailed routing with no setup or hold violation after global routing and was stopped there. RA2, the scheduler, the collars, RA1 slice 1, the sequencer, the distribution and the fuse controller have not been run in this release.
 - `make gls` does not pass. On the netlist of `make synth-pnr` above, power-on ends after 268 cycles as in the RTL, and the TEST and REPAIR phases pass their checks, but the CNT_REPAIR read in cycle 1,475 returns X in bit 10. The memory index of the scheduler's abort walker, which had no reset and is in that counter's fan-in, is now reset, but the netlist has not been synthesized again, and other flops without reset (the scheduler's queue and in-flight entries) are in the same fan-in. The X trace of `dv/gls/netlist.py` stops at the output pin of a submodule in the hierarchical netlist. `make gls-rtl` passes.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - The mutant table has no rows for this release's RTL (the first-batch pick, the spare count table, the collar ID input, the TAP refusal, the 11-bit record counts and the x source fixes). Mutants M41 to M46 (fuse record check, RRF_CMD refusal and TAP acknowledge) have not been run. M48 (RAM wrapper tile address) survives, because no test runs a 256-collar build with the macro models. M04 and M35 are waived with their reasons in `dv/mutants/results.rst`.
