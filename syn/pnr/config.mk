@@ -46,6 +46,12 @@ export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SP
 # The access unit has 2,106 ports, and 40% gives it room for 1,608.
 HMB_UTILIZATION_access = 20
 
+# The 16 collars have 6,735 ports, which need a die perimeter of about 650 um.
+HMB_UTILIZATION_collar = 10
+
+# RA2 at the default utilization ended global routing with congestion.
+HMB_UTILIZATION_ra2    = 30
+
 ifneq ($(HMB_UTILIZATION_$(HMB_UNIT)),)
   export CORE_UTILIZATION = $(HMB_UTILIZATION_$(HMB_UNIT))
 endif
@@ -65,7 +71,9 @@ export SKIP_REPORT_METRICS = 1
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN ?= 10
 
-# Hold buffers may reach this percentage of the instances (hold.tcl).
+# Before each repair after the clock tree, hold.tcl takes the input delays
+# from the clock tree and lets hold buffers reach this percentage of the
+# instances.
 export HMB_HOLD_BUFFER_PERCENT ?= 100
 export PRE_CTS_TCL             = $(HMB_ROOT)/syn/pnr/hold.tcl
 export PRE_GLOBAL_ROUTE_TCL    = $(HMB_ROOT)/syn/pnr/hold.tcl

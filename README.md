@@ -291,13 +291,15 @@ before its spare count table, the access unit before the TAP refusal), with
 the figures below. The access unit runs at 20% utilization, because its
 ports did not fit the edge of a smaller die. The run times of the repair
 register file and the access unit add a first detailed routing that was
-stopped to its rerun.
+stopped to its rerun. The test bus was laid out on this release's RTL with
+the input clock reference of `doc/physical.rst` (section 3.3).
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|
 | fail log | 2,869, 0 | 0 | +964 ps, 0 | +3.1 ps, 0 | 46.6% | 2,487 | 0:37:30, 2.1 GB |
 | repair register file | 4,204, 0 | 0 | +275 ps, 0 | +5.6 ps, 0 | 51.1% | 3,389 | 1:21:14, 3.1 GB |
 | access | 5,942, 0 | 0 | +221 ps, 0 | +20.3 ps, 0 | 22.7% | 5,399 | 1:27:02, 3.1 GB |
+| test bus | 19,623, 0 | 0 | +775 ps, 0 | +18.6 ps, 0 | 45.1% | 17,849 | 1:54:34, 8.2 GB |
 
 ## Gate-Level Test
 
@@ -320,7 +322,7 @@ there as an expected failure. No case is listed in this release.
 
 - The full build has not been synthesized whole. `make synth-full` was started once more in this release and stopped after 64 minutes, still reading the design (3.4 GB), when the machine's free memory fell to 2 GB beside the layout runs and the regression. `make synth-unit` gives figures for the scheduler, the test bus, the repair register file, the distribution and the fuse controller of the full build, all with positive slack (see Full build above). The collars, the sequencer with its generators, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have no figures.
 - The area audit of the sequencer with its generators, the distribution and the collars has not been done beyond the macro mapping.
-- `make pnr` has taken only the fail log, the repair register file and the access unit to the end, all on the RTL before this release's changes. RA1 slice 0 (second run) reached detailed routing with no setup or hold violation after global routing and was stopped there. The test bus (second run) stopped in clock tree synthesis, because hold repair hit its buffer cap: the unit's input minimum delays are taken from the ideal clock edge while its clock tree delays the first-stage registers by up to about 300 ps, which left 3,517 hold endpoints (-268 ps) and stopped at -114 ps after 18,908 buffers. Measuring the unit port delays from the unit's clock arrival, or signing off boundary hold at the top level, is needed and not done. RA2, the scheduler, the collars, RA1 slice 1, the sequencer, the distribution and the fuse controller have not been run in this release.
+- LAYOUT_STATE_LINE
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
 - The clean-clone `.ci/run` took 2,581 s on 8 CPUs (test 2,446 s, mutants-ci 1,980 s, in parallel), over the 30-minute aim, with two low-priority layout runs beside it. No run restricted to two CPUs has been made, so the 90-minute aim on two CPUs is not shown met.
