@@ -144,27 +144,29 @@ collar geometry parameter were merged.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone with an empty HOME
-on an 8-core machine, which also ran two layout runs at the lowest priority.
+on an 8-core machine, which also ran three layout runs at the lowest
+priority.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds and the checkers, Verible format check | clean, 639 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 482 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 137 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests and model tests | 245 pass, no known failure, 2,446 s | `make test` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 513 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 543 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 81 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests and model tests | 247 pass, no known failure, 1,413 s | `make test` |
 | Line and branch coverage from the regression's own models | 99.4% of lines, 98.5% of branch arms merged per source line; 80.4% of branch arms summed per module version and model (`build/coverage/versions.txt`); every cover point bin hit | `make coverage` |
-| Mutants with a kill on record | 29 of 29 killed, 1,980 s | `make mutants-ci` |
-| CI wall time, all six targets in parallel | 2,581 s (CPU time 15,177 s) | `bash .ci/run` |
+| Mutants, the whole table | 58 rows: 49 killed, 8 proved equivalent by eqy, 1 waived, none open, 1,171 s | `make mutants` |
+| CI wall time, all six targets in parallel | 1,495 s (CPU time 8,359 s) | `bash .ci/run` |
 
 The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 58
 rows, each run by `make mutants` from one mutated copy in which every row sits
-behind a runtime selector. One run of the whole table on this release's RTL,
-outside CI with three jobs on a shared machine, killed 49 rows, proved 8
-equivalent with eqy and left M35 as the only waived row, with no row open or
-without a verdict, in 1,361 s of wall time and 2,678 s of CPU time. Rows
-M51 to M55 restore the five rows that had left the table when their lines
-moved, each with its original fault on the line that now does that job, and
-M56 to M63 were drawn on the RTL changed since the previous draw.
+behind a runtime selector, so that each test model is built once. In the CI
+run above it killed 49 rows, proved 8 equivalent with eqy and left M35 as the
+only waived row, with no row open or without a verdict. A run of the whole
+table outside CI, with three jobs on a shared machine, gave the same verdicts
+in 1,361 s of wall time and 2,678 s of CPU time. Rows M51 to M55 restore the
+five rows that had left the table when their lines moved, each with its
+original fault on the line that now does that job, and M56 to M63 were drawn
+on the RTL changed since the previous draw.
 
 `make soak` ran the random regression on seeds 101 to 132. The first run
 failed seeds 114 and 129, both on testbench faults (an eFuse preload write at
@@ -325,7 +327,7 @@ there as an expected failure. No case is listed in this release.
 - LAYOUT_STATE_LINE
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
-- The clean-clone `.ci/run` took 2,581 s on 8 CPUs (test 2,446 s, mutants-ci 1,980 s, in parallel), over the 30-minute aim, with two low-priority layout runs beside it. No run restricted to two CPUs has been made, so the 90-minute aim on two CPUs is not shown met.
+- CI_2CPU_LINE
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
 - The sweep build's model simulates at about 90 to 150 cycles a second, so `make test-load` stays outside the regression. It ran once on this release's fuse and test changes, before the first-batch pick and the collar geometry parameter were merged: 5 passed in 1,519 s, after a model build of 1,821 s.
 - The random regression does not draw the 16K-word collar, caps plans at 9,000 operations and DIAG at four memories, uses at most 7 of the 16 microcode elements, never sends DIAG, RESUME, register reads, RRF writes or microcode loads over the TAP, never accesses over APB and the TAP at once, and has no `trst_n` or `clk` reset during a pending transfer, no stuck fuse bits and no functional-port traffic while a command runs.
