@@ -273,9 +273,8 @@ listed below.
      - Figures of the build from ``syn/report.py``.
 
 The pnr build gave the figures below in ``make synth-pnr``, the pnr half of
-``make synth``, on a machine shared with other builds (load average about
-25 on 8 CPUs). Its 16 collars were mapped as 16 modules, because the collar
-ID was still a parameter.
+``make synth``, on a machine shared with other builds and layout runs. Its 16
+collars were mapped as 15 modules, one for each memory geometry.
 
 .. list-table:: Synthesis of the pnr build (``make synth-pnr``)
    :header-rows: 1
@@ -283,17 +282,22 @@ ID was still a parameter.
    * - Figure
      - Value
    * - Cells, flops, macros
-     - 184,071, 22,487, 8
+     - 184,975, 22,710, 8
    * - Area
-     - 25,805 um2
+     - 25,980 um2
    * - Worst setup slack, slow corner, before placement
-     - -467 ps, 3 failing endpoints, TNS -1,162 ps
+     - +498 ps, no failing endpoint
    * - Worst paths
-     - ``out_valid_q`` of the slot 0 address generator to a fail log macro data pin (-467 ps, 3 cells deep) and to two RA1 slice 0 flops (-458 ps and -237 ps)
-   * - Netlist step (reading and unit hierarchy, mapping, database)
-     - 4,751 s (125 s, 4,565 s and 50 s), 0.73 GB peak
+     - ``func_wdata[164]`` to ``mem_wdata[214]`` through a collar (+498 ps, 8 cells deep), and the APB address register to the microcode operation flags of slot 0 (+512 ps, 34 cells deep)
+   * - Netlist step
+     - 4,040 s, 0.77 GB peak
    * - Timing step, unit step
-     - 247 s and 109 s, 1.07 GB and 1.64 GB peak
+     - 184 s and 105 s, 1.06 GB and 1.64 GB peak
+
+The previous run missed the clock by 467 ps on three paths from
+``out_valid_q`` of the slot 0 address generator, which cleared the 34 fail
+bits of the output register behind it. The bits are now cleared by the
+accept term ahead of their register, and that path keeps +887 ps.
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
