@@ -128,9 +128,8 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The `make test` figures come from
 the clean-clone `.ci/run` of the verification results below, with the RTL of
-this release. The `make test-load` figures come from its one run, on this
-release's fuse and testbench changes before the first-batch pick and the
-collar geometry parameter were merged.
+this release. The `make test-load` figures come from its run on the RTL of
+this release.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -329,7 +328,7 @@ there as an expected failure. No case is listed in this release.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
 - CI_2CPU_LINE
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
-- The sweep build's model simulates at about 90 to 150 cycles a second, so `make test-load` stays outside the regression. It ran once on this release's fuse and test changes, before the first-batch pick and the collar geometry parameter were merged: 5 passed in 1,519 s, after a model build of 1,821 s.
+- The sweep build's model is too slow for the regression, so `make test-load` stays outside CI. It ran on this release's RTL with two jobs on a shared machine: 5 passed in 1,038 s, model build included.
 - The random regression does not draw the 16K-word collar, caps plans at 9,000 operations and DIAG at four memories, uses at most 7 of the 16 microcode elements, never sends DIAG, RESUME, register reads, RRF writes or microcode loads over the TAP, never accesses over APB and the TAP at once, and has no `trst_n` or `clk` reset during a pending transfer, no stuck fuse bits and no functional-port traffic while a command runs.
 - Every top-level test starts with the eFuse model's preload inputs at random values, and a preload write at time 0 can change a fuse record before the testbench drives them. The random regression clears such a write with a second reset. The other tests do not clear it, and have passed on their fixed initial-state seeds.
 - After an ABORT that drops spares, the random regression compares only the first march when the spare order differs (verification plan, section 4.8).
