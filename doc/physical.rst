@@ -322,14 +322,14 @@ control output must be known from the first cycle after reset.
 ``make gls-rtl`` runs the same test on the pnr RTL under Verilator, and
 ``dv/gls/README.rst`` describes the test in full.
 
-On the netlist of the ``make synth-pnr`` run above, ``make gls`` built in
-87 s and simulated at about 5 cycles per second. Power-on ended 268 cycles
-after reset, as on the RTL, and the TEST and REPAIR phases passed their
-checks. The test stopped in cycle 1,475, where the CNT_REPAIR read returned X
-in bit 10. The fan-in of that counter in the netlist holds the memory index
-of the scheduler's abort walker, which had no reset and is never written in
-this test. That index is now reset, and the netlist has not been synthesized
-again since.
+On the netlist of the ``make synth-pnr`` run above, ``make gls`` passed.
+Power-on ended 268 cycles after reset, as on the RTL, and the test ran 1,674
+cycles with every checked output known in the 1,664 cycles after reset. The
+previous netlist had stopped in cycle 1,475 on an X in CNT_REPAIR, with the
+unreset memory index of the scheduler's abort walker in its fan-in, which is
+now reset. ``make gls-generic`` runs the same test on a flat netlist of
+Yosys gates in about 15 minutes, so that an X source can be found without the
+flow's synthesis.
 
 6. Layout Run Time
 ===================

@@ -277,31 +277,39 @@ been synthesized, and `make synth-full` has not completed.
 
 `make pnr` lays out the pnr build unit by unit from one flow configuration
 (`syn/pnr/config.mk`, which includes `syn/config.mk`) and the SDC of
-`make synth` (`syn/hmb_top.sdc`), because the build is about 180,000 cells,
+`make synth` (`syn/hmb_top.sdc`), because the build is about 185,000 cells,
 far past the 40,000 cells that a flat layout on a 24 GB machine allows. The
 units are one RA1 slice each, RA2, the test bus, the scheduler, the 16
 collars, the fail log, the sequencer with its generators, the repair register
 file, the distribution, the fuse controller and the access unit, each under a
 plain-port wrapper in `syn/pnr/` (`doc/physical.rst`). `syn/pnr_report.py`
 gives each unit's figures and the wall time, cores and peak memory of every
-flow step. The unit runs skip the flow's metric reports, which had taken most
-of the placement time of the larger units. The fail log, the repair
-register file and the access unit have been taken to the end in this
-release, on the RTL before this release's changes (the repair register file
-before its spare count table, the access unit before the TAP refusal), with
-the figures below. The access unit runs at 20% utilization, because its
-ports did not fit the edge of a smaller die. The run times of the repair
-register file and the access unit add a first detailed routing that was
-stopped to its rerun. The test bus was laid out on this release's RTL with
-the input clock reference of `doc/physical.rst` (section 3.3).
+flow step. The access unit runs at 20% utilization, the collars at 10% and
+RA2 at 30%, because the ports of the first two did not fit the edge of a
+smaller die and RA2 ended global routing with congestion at 40%.
+
+Once the clock tree exists, a unit's input delays are taken from the
+earliest clock arrival at its registers (`doc/physical.rst`, section 3.3),
+because in the chip every unit input is launched by a register on the same
+clock tree. The test bus was laid out with that reference. The other units
+below were laid out before it, with their inputs launched at the ideal clock
+edge, which makes input hold harder and input setup easier by the clock
+latency (up to about 270 ps at the slow corner on the test bus), and they
+have not been laid out again. The fail log and the access unit ran on the
+previous release's RTL. The other units ran on this release's RTL before its
+last two fixes, the fail bit clear of the address generator and the ENABLE
+change flag of the first-batch pick, which is part of the scheduler unit.
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|
 | fail log | 2,869, 0 | 0 | +964 ps, 0 | +3.1 ps, 0 | 46.6% | 2,487 | 0:37:30, 2.1 GB |
-| repair register file | 4,204, 0 | 0 | +275 ps, 0 | +5.6 ps, 0 | 51.1% | 3,389 | 1:21:14, 3.1 GB |
+| repair register file | 4,725, 0 | 0 | +421 ps, 0 | +12.0 ps, 0 | 50.3% | 3,910 | 0:14:44, 2.4 GB |
 | access | 5,942, 0 | 0 | +221 ps, 0 | +20.3 ps, 0 | 22.7% | 5,399 | 1:27:02, 3.1 GB |
 | test bus | 19,623, 0 | 0 | +775 ps, 0 | +18.6 ps, 0 | 45.1% | 17,849 | 1:54:34, 8.2 GB |
-
+| fuse | 6,606, 0 | 0 | +711 ps, 0 | +28.3 ps, 0 | 43.3% | 6,553 | 1:02:24, 3.6 GB |
+| scheduler | 8,600, 0 | 0 | +359 ps, 0 | +21.0 ps, 0 | 43.2% | 8,442 | 0:54:05, 3.2 GB |
+| distribution | 11,758, 0 | 0 | +919 ps, 0 | +36.2 ps, 0 | 42.2% | 11,870 | 1:37:44, 4.4 GB |
+PNR_EXTRA_ROWS
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
