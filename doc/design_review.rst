@@ -69,12 +69,12 @@ The findings and their status are listed in the table below.
      - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
      - Medium
      - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
-     - ``make synth``, pnr build: the worst register-to-register path of an RA1 slice has +801 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. The full build has not completed synthesis.
+     - ``make synth-pnr``: the worst register-to-register paths of the two RA1 slices have +759 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. The RA1 slices of the full build have not been synthesized.
    * - R-10
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - ``make synth``, pnr build: 3,091 test bus flops. The full build has not completed synthesis, so its count is not measured.
+     - ``make synth-pnr``: 3,080 test bus flops. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 140,272 test bus flops in the full build, 122,832 of them fail-word registers of the branch, merge, hop and root stages, and no failing path (+1,127 ps).
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
