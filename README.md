@@ -335,7 +335,7 @@ there as an expected failure. No case is listed in this release.
 
 - The full build has not been synthesized whole. `make synth-full` was started once more in this release and stopped after 64 minutes, still reading the design (3.4 GB), when the machine's free memory fell to 2 GB beside the layout runs and the regression. `make synth-unit` gives figures for the scheduler, the test bus, the repair register file, the distribution and the fuse controller of the full build, all with positive slack (see Full build above). The collars, the sequencer with its generators, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have no figures.
 - The area audit of the sequencer with its generators, the distribution and the collars has not been done beyond the macro mapping.
-- `make pnr` has not taken every unit to the end. The collars (second run at 10% utilization, the first having stopped at pin placement) reached detailed routing, where the router was killed at 14 GB when the machine ran out of memory. After global routing, 35 `mem_req` outputs of that run missed setup by up to 19 ps, with no hold violation. RA2 (second run at 30%, the first at 40% having ended global routing with congestion) and RA1 slice 1 (first run) had no setup or hold violation after global routing and were stopped in detailed routing. RA1 slice 0 (second run, on the previous release's RTL) reached detailed routing with no violation after global routing and was stopped there. The sequencer with its generators (38,108 cells) has not been laid out. The units laid out with their inputs at the ideal clock edge have not been laid out again with the input clock reference, and no unit has been laid out again after the last two RTL fixes.
+- `make pnr` has not taken every unit to the end. The collars (second run at 10% utilization, the first having stopped at pin placement) reached detailed routing, where the router was killed at 14 GB when the machine ran out of memory. After global routing, 35 `mem_req` outputs of that run missed setup by up to 19 ps, with no hold violation. RA2 (second run at 30%, the first at 40% having ended global routing with congestion) and RA1 slice 1 (first run) had no setup or hold violation after global routing. RA2 was stopped in detailed routing, and the router of RA1 slice 1 was killed there at 11.5 GB when the machine ran out of memory. RA1 slice 0 (second run, on the previous release's RTL) reached detailed routing with no violation after global routing and was stopped there. The sequencer with its generators (38,108 cells) has not been laid out. The units laid out with their inputs at the ideal clock edge have not been laid out again with the input clock reference, and no unit has been laid out again after the last two RTL fixes.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
 - CI_2CPU_LINE
