@@ -155,6 +155,7 @@ priority.
 | Line and branch coverage from the regression's own models | 99.4% of lines, 98.5% of branch arms merged per source line; 80.4% of branch arms summed per module version and model (`build/coverage/versions.txt`); every cover point bin hit | `make coverage` |
 | Mutants, the whole table | 58 rows: 49 killed, 8 proved equivalent by eqy, 1 waived, none open, 1,171 s | `make mutants` |
 | CI wall time, all six targets in parallel | 1,495 s (CPU time 8,359 s) | `bash .ci/run` |
+| CI wall time on two CPUs (`taskset -c 0,1`), a second clean clone with the same RTL, tests and scripts (later layout scripts and documents only), beside other runs | 4,659 s (CPU time 9,189 s): lint 538 s, elab 697 s and formal 53 s in series, test 4,598 s, coverage 41 s, mutants 3,491 s, 254 passed | `bash .ci/run` |
 
 The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 58
 rows, each run by `make mutants` from one mutated copy in which every row sits
@@ -338,7 +339,6 @@ there as an expected failure. No case is listed in this release.
 - `make pnr` has not taken every unit to the end. The collars (second run at 10% utilization, the first having stopped at pin placement) reached detailed routing, where the router was killed at 14 GB when the machine ran out of memory. After global routing, 35 `mem_req` outputs of that run missed setup by up to 19 ps, with no hold violation. RA2 (second run at 30%, the first at 40% having ended global routing with congestion) and RA1 slice 1 (first run) had no setup or hold violation after global routing. RA2 was stopped in detailed routing, and the router of RA1 slice 1 was killed there at 11.5 GB when the machine ran out of memory. RA1 slice 0 (second run, on the previous release's RTL) reached detailed routing with no violation after global routing and was stopped there. The sequencer with its generators (38,108 cells) has not been laid out. The units laid out with their inputs at the ideal clock edge have not been laid out again with the input clock reference, and no unit has been laid out again after the last two RTL fixes.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
-- CI_2CPU_LINE
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI. It ran on this release's RTL with two jobs on a shared machine: 5 passed in 1,038 s, model build included.
 - The random regression does not draw the 16K-word collar, caps plans at 9,000 operations and DIAG at four memories, uses at most 7 of the 16 microcode elements, never sends DIAG, RESUME, register reads, RRF writes or microcode loads over the TAP, never accesses over APB and the TAP at once, and has no `trst_n` or `clk` reset during a pending transfer, no stuck fuse bits and no functional-port traffic while a command runs.
