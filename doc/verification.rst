@@ -1136,10 +1136,10 @@ Every target is stopped after 90 minutes.
 A clean-clone run of this release took 1,495 s on 8 CPUs, with 8,359 s of
 CPU time (lint 513 s, elab 543 s, formal 81 s, test 1,413 s, coverage 42 s
 after test, mutants 1,171 s), on a machine that also ran three layout runs
-at the lowest priority. A clean-clone run restricted to two CPUs, with the
-same RTL, tests and scripts, (``taskset -c 0,1``) took 4,659 s with 9,189 s of CPU time (lint
-538 s, elab 697 s and formal 53 s in series, test 4,598 s, coverage 41 s,
-mutants 3,491 s).
+at the lowest priority. A clean-clone run with the same RTL, tests and
+scripts, restricted to two CPUs (``taskset -c 0,1``), took 4,659 s with
+9,189 s of CPU time (lint 538 s, elab 697 s and formal 53 s in series, test
+4,598 s, coverage 41 s, mutants 3,491 s).
 
 The flow of the previous release, whose mutant target built a model for
 each row with a kill on record and ran only those rows, took 2,581 s on 8
