@@ -2,7 +2,8 @@
 # pnr.mk : OpenROAD flow layout, unit by unit
 # =============================================================================
 
-PNR_UNITS := ra1_0 ra2 tbus sched collar flog ra1_1 seq rrf rdist fuse access
+PNR_COLLARS := $(addprefix collar_,$(shell seq 0 15))
+PNR_UNITS   := ra1_0 ra2 tbus sched $(PNR_COLLARS) flog ra1_1 seq rrf rdist fuse access
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_DIR   := $(BUILD_DIR)/pnr
 PNR_CORES ?= 3

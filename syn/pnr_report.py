@@ -11,7 +11,6 @@ from collections import namedtuple
 from pathlib import Path
 
 UNITS = {
-    "collar": "collars",
     "tbus": "test bus",
     "sched": "scheduler",
     "seq": "sequencer, generators",
@@ -24,6 +23,7 @@ UNITS = {
     "flog": "fail log",
     "access": "access",
 }
+UNITS.update({f"collar_{c}": f"collar {c}" for c in range(16)})
 
 # Stage logs of a run to the end, in flow order
 STAGES = [

@@ -17,13 +17,15 @@ HMB_UNIT_ra1_1  = hmb_pnr_ra1      SLOT 1
 HMB_UNIT_ra2    = hmb_pnr_ra2
 HMB_UNIT_tbus   = hmb_pnr_tbus
 HMB_UNIT_sched  = hmb_pnr_sched
-HMB_UNIT_collar = hmb_pnr_collars
 HMB_UNIT_flog   = hmb_pnr_flog
 HMB_UNIT_seq    = hmb_pnr_seq
 HMB_UNIT_rrf    = hmb_pnr_rrf
 HMB_UNIT_rdist  = hmb_pnr_rdist
 HMB_UNIT_fuse   = hmb_pnr_fuse
 HMB_UNIT_access = hmb_pnr_access
+
+# One unit a collar, each with its collar ID tied as in hmb_top
+$(foreach c,$(shell seq 0 15),$(eval HMB_UNIT_collar_$(c) = hmb_pnr_collar INDEX $(c)))
 
 HMB_UNIT_SPEC = $(HMB_UNIT_$(HMB_UNIT))
 ifeq ($(strip $(HMB_UNIT_SPEC)),)
@@ -45,9 +47,6 @@ export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SP
 # outnumber the pin positions on that perimeter needs a lower utilization.
 # The access unit has 2,106 ports, and 40% gives it room for 1,608.
 HMB_UTILIZATION_access = 20
-
-# The 16 collars have 6,735 ports, which need a die perimeter of about 650 um.
-HMB_UTILIZATION_collar = 10
 
 # RA2 at the default utilization ended global routing with congestion.
 HMB_UTILIZATION_ra2    = 30
