@@ -18,7 +18,9 @@ platform, the pnr file list, ``HMB_RAM_MACROS``, the RAM macros, the floorplan
 utilization and the corners (``WC`` and ``BC``) are the same in both. It then
 sets the unit's wrapper as the top module. The access unit alone is laid out
 at 20% utilization, because its 2,106 ports need more pin positions than the
-perimeter of a 40% die offers (1,608). Each unit keeps the parameters of
+perimeter of a 40% die offers (1,608). The collars are laid out one at a
+time, because the 6,735 ports of all 16 needed a die at 10% utilization whose
+routing grid did not fit the machine's memory. Each unit keeps the parameters of
 the pnr build, because the wrappers import ``hmb_build_pkg`` of that build.
 
 2. Units
@@ -46,9 +48,9 @@ units and their wrappers are listed below.
    * - ``sched``
      - ``hmb_pnr_sched``
      - Scheduler.
-   * - ``collar``
-     - ``hmb_pnr_collars``
-     - The 16 collars with their repair chain links.
+   * - ``collar_0`` to ``collar_15``
+     - ``hmb_pnr_collar`` (``INDEX`` 0 to 15)
+     - One collar, with its collar ID tied to ``INDEX`` and its own chain input and output.
    * - ``flog``
      - ``hmb_pnr_flog``
      - Fail log.

@@ -280,14 +280,16 @@ been synthesized, and `make synth-full` has not completed.
 (`syn/pnr/config.mk`, which includes `syn/config.mk`) and the SDC of
 `make synth` (`syn/hmb_top.sdc`), because the build is about 185,000 cells,
 far past the 40,000 cells that a flat layout on a 24 GB machine allows. The
-units are one RA1 slice each, RA2, the test bus, the scheduler, the 16
-collars, the fail log, the sequencer with its generators, the repair register
+units are one RA1 slice each, RA2, the test bus, the scheduler, each of the
+16 collars, the fail log, the sequencer with its generators, the repair register
 file, the distribution, the fuse controller and the access unit, each under a
 plain-port wrapper in `syn/pnr/` (`doc/physical.rst`). `syn/pnr_report.py`
 gives each unit's figures and the wall time, cores and peak memory of every
-flow step. The access unit runs at 20% utilization, the collars at 10% and
-RA2 at 30%, because the ports of the first two did not fit the edge of a
-smaller die and RA2 ended global routing with congestion at 40%.
+flow step. The access unit runs at 20% utilization and RA2 at 30%, because
+the access unit's ports did not fit the edge of a smaller die and RA2 ended
+global routing with congestion at 40%. The collars are laid out one at a time,
+because all 16 under one wrapper needed a die at 10% utilization for their
+6,735 ports, and its routing did not fit the machine's memory.
 
 Once the clock tree exists, a unit's input delays are taken from the
 earliest clock arrival at its registers (`doc/physical.rst`, section 3.3),
