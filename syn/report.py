@@ -59,7 +59,7 @@ def read_time(path):
         if key not in result:
             raise ReportError(f"{path}: no {key} figure")
     if result["status"] != 0:
-        raise ReportError(f"{path}: synthesis exited with {result['status']}")
+        raise ReportError(f"{path}: step exited with {result['status']}")
     return result
 
 
@@ -110,6 +110,84 @@ def read_timing(path):
     if result["corner"] != "WC":
         raise ReportError(f"{path}: timed at corner {result['corner']}, not WC")
     return result
+
+
+# =============================================================================
+# Unit statistics
+# =============================================================================
+STAT_LINES = [
+    ("skip", re.compile(r"^Found gzip magic in file `\S+', decompressing using zlib\.$")),
+    ("skip", re.compile(r"^\d+\. Printing statistics\.$")),
+    ("section", re.compile(r"^=== (.+) ===$")),
+    ("block", re.compile(r"^ *\+-+(Local )?Count(, excluding| including) submodules\.$")),
+    ("skip", re.compile(r"^ *\| +\+-(Local )?Area(, excluding| including) submodules\.$")),
+    ("skip", re.compile(r"^ *\| +\|$")),
+    ("row", re.compile(r"^ *(\d+|-) +(\S+) (  )?(\S.*)$")),
+    ("area", re.compile(r"^ *Chip area for (top )?module '\\?(\S+)': ([0-9.]+)$")),
+    ("skip", re.compile(r"^ *of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$")),
+]
+
+
+def read_stat(path):
+    """Design totals of one layout unit from the flow's synth_stat.txt."""
+    blocks = []
+    section = None
+    area = None
+    with open(path, encoding="utf-8") as handle:
+        for raw in handle:
+            line = raw.rstrip()
+            if not line:
+                continue
+            for kind, pattern in STAT_LINES:
+                match = pattern.match(line)
+                if match:
+                    break
+            else:
+                raise ReportError(f"{path}: unparsed line: {line}")
+            if kind == "section":
+                section = match.group(1)
+            elif kind == "block":
+                if section is None:
+                    raise ReportError(f"{path}: statistics before the first module")
+                blocks.append((section, []))
+            elif kind == "row":
+                if not blocks or blocks[-1][0] != section:
+                    raise ReportError(f"{path}: count outside a table: {line}")
+                count, _, item, name = match.groups()
+                blocks[-1][1].append((count, bool(item), name))
+            elif kind == "area" and match.group(1) and section == "design hierarchy":
+                area = float(match.group(3))
+
+    # the totals table is the one of the design hierarchy that counts cells
+    tables = [rows for name, rows in blocks
+              if name == "design hierarchy" and ("cells" in (row[2] for row in rows if not row[1]))]
+    if len(tables) != 1:
+        raise ReportError(f"{path}: no design hierarchy totals")
+    if area is None:
+        raise ReportError(f"{path}: no top module area")
+
+    totals = {"cells": None, "flops": 0, "latches": 0, "macros": 0, "area": area}
+    summed = 0
+    group = None
+    for count, item, name in tables[0]:
+        if not item:
+            group = name
+            if name == "cells":
+                totals["cells"] = int(count)
+            continue
+        if group != "cells":
+            continue
+        number = int(count)
+        summed += number
+        if FLOP.match(name):
+            totals["flops"] += number
+        elif LATCH.match(name):
+            totals["latches"] += number
+        elif MACRO.match(name):
+            totals["macros"] += number
+    if summed != totals["cells"]:
+        raise ReportError(f"{path}: cell types sum to {summed}, not {totals['cells']}")
+    return totals
 
 
 # =============================================================================
@@ -250,17 +328,36 @@ def unit_order(name):
 # =============================================================================
 # Summary
 # =============================================================================
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--time", required=True)
-    parser.add_argument("--timing", required=True)
-    parser.add_argument("--units", required=True)
-    parser.add_argument("--read-log", required=True)
-    parser.add_argument("--synth-log", required=True)
-    parser.add_argument("--paths", type=int, default=10)
-    args = parser.parse_args()
+def print_totals(stat):
+    print(f"  cells        {stat['cells']:>10}")
+    print(f"  flops        {stat['flops']:>10}")
+    print(f"  latches      {stat['latches']:>10}")
+    print(f"  macros       {stat['macros']:>10}")
 
+
+def print_timing(timing, paths):
+    print(f"  WNS (ps)     {float(timing['wns']):>10.1f}   slow corner, before placement")
+    print(f"  TNS (ps)     {float(timing['tns']):>10.1f}")
+    print(f"  failing      {timing['failing']:>10}   endpoints")
+    print()
+    print(f"  {'slack':>8} {'depth':>5}  startpoint -> endpoint")
+    for slack, depth, start, end in timing["paths"][:paths]:
+        print(f"  {slack:>8.1f} {depth:>5}  {start} -> {end}")
+    print()
+
+
+def print_unit_paths(timing):
+    print(f"  {'unit':<24} {'slack':>8} {'depth':>5}  worst register-to-register path")
+    for name in sorted(timing["units"], key=unit_order):
+        if timing["units"][name] is None:
+            print(f"  {name:<24} {'none':>8}")
+            continue
+        slack, depth, start, end = timing["units"][name]
+        print(f"  {name:<24} {slack:>8.1f} {depth:>5}  {start} -> {end}")
+    print()
+
+
+def build_summary(args):
     try:
         run = read_time(args.time)
         timing = read_timing(args.timing)
@@ -271,23 +368,13 @@ def main():
         return 1
 
     print(f"Build {args.build}")
-    print(f"  cells        {stat['cells']:>10}")
-    print(f"  flops        {stat['flops']:>10}")
-    print(f"  latches      {stat['latches']:>10}")
-    print(f"  macros       {stat['macros']:>10}")
+    print_totals(stat)
     print(f"  markers      {markers:>10}   undriven markers removed after reading")
     print(f"  collars      {collars:>10}   in {variants} variants, each mapped once")
     print(f"  run time (s) {run['wall']:>10.0f}   synthesis, wall clock")
     print(f"  memory (GB)  {run['peak']:>10.2f}   synthesis, peak resident")
     print(f"  area (um2)   {stat['area']:>10.1f}")
-    print(f"  WNS (ps)     {float(timing['wns']):>10.1f}   slow corner, before placement")
-    print(f"  TNS (ps)     {float(timing['tns']):>10.1f}")
-    print(f"  failing      {timing['failing']:>10}   endpoints")
-    print()
-    print(f"  {'slack':>8} {'depth':>5}  startpoint -> endpoint")
-    for slack, depth, start, end in timing["paths"][: args.paths]:
-        print(f"  {slack:>8.1f} {depth:>5}  {start} -> {end}")
-    print()
+    print_timing(timing, args.paths)
     print(f"  {'unit':<24} {'cells':>9} {'flops':>9} {'area (um2)':>11}")
     total = [0, 0, 0.0]
     for name in sorted(units, key=unit_order):
@@ -296,15 +383,55 @@ def main():
         print(f"  {name:<24} {cells:>9} {flops:>9} {area:>11.1f}")
     print(f"  {'sum':<24} {total[0]:>9} {total[1]:>9} {total[2]:>11.1f}")
     print()
-    print(f"  {'unit':<24} {'slack':>8} {'depth':>5}  worst register-to-register path")
-    for name in sorted(timing["units"], key=unit_order):
-        if timing["units"][name] is None:
-            print(f"  {name:<24} {'none':>8}")
-            continue
-        slack, depth, start, end = timing["units"][name]
-        print(f"  {name:<24} {slack:>8.1f} {depth:>5}  {start} -> {end}")
-    print()
+    print_unit_paths(timing)
     return 0
+
+
+def unit_summary(args):
+    try:
+        run = read_time(args.time)
+        timing_run = read_time(args.timing_time)
+        timing = read_timing(args.timing)
+        stat = read_stat(args.stat)
+    except (OSError, ValueError, KeyError, ReportError) as error:
+        print(f"synth-unit {args.unit} {args.build}: {error}", file=sys.stderr)
+        return 1
+
+    print(f"Unit {args.unit}, build {args.build}")
+    print_totals(stat)
+    print(f"  run time (s) {run['wall']:>10.0f}   synthesis, wall clock")
+    print(f"  memory (GB)  {run['peak']:>10.2f}   synthesis, peak resident")
+    print(f"  run time (s) {timing_run['wall']:>10.0f}   timing, wall clock")
+    print(f"  memory (GB)  {timing_run['peak']:>10.2f}   timing, peak resident")
+    print(f"  area (um2)   {stat['area']:>10.1f}")
+    print_timing(timing, args.paths)
+    print_unit_paths(timing)
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--build", required=True)
+    parser.add_argument("--time", required=True)
+    parser.add_argument("--timing", required=True)
+    parser.add_argument("--paths", type=int, default=10)
+
+    # whole build
+    parser.add_argument("--units")
+    parser.add_argument("--read-log")
+    parser.add_argument("--synth-log")
+
+    # one layout unit
+    parser.add_argument("--unit")
+    parser.add_argument("--stat")
+    parser.add_argument("--timing-time")
+    args = parser.parse_args()
+
+    needed = ("stat", "timing_time") if args.unit else ("units", "read_log", "synth_log")
+    missing = ["--" + name.replace("_", "-") for name in needed if getattr(args, name) is None]
+    if missing:
+        parser.error("missing " + ", ".join(missing))
+    return unit_summary(args) if args.unit else build_summary(args)
 
 
 if __name__ == "__main__":

@@ -15,26 +15,37 @@ SYNTH_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 
 SYNTH_OUT = $(SYNTH_DIR)/hmb_$*
 
+# -----------------------------------------------------------------------------
+# Netlist and timing steps
+# -----------------------------------------------------------------------------
+# $(call SYNTH_STEPS,label,output folder,flow command). A failing step prints
+# the end of its log.
+define SYNTH_STEPS
+@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+@mkdir -p $(2)
+@echo "$(1): netlist"
+@TMPDIR=/tmp /usr/bin/time -v -o $(2)/synth_time.txt \
+	$(3) synth > $(2)/flow.log 2>&1 \
+	|| (tail -n 30 $(2)/flow.log; exit 1)
+@echo "$(1): timing"
+@HMB_TIMING_REPORT=$(abspath $(2))/timing.txt \
+	/usr/bin/time -v -o $(2)/timing_time.txt $(3) run \
+	RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hmb_timing \
+	> $(2)/timing.log 2>&1 \
+	|| (tail -n 30 $(2)/timing.log; exit 1)
+endef
+
+# -----------------------------------------------------------------------------
+# Whole builds
+# -----------------------------------------------------------------------------
 .PHONY: synth $(addprefix synth-,$(SYNTH_BUILDS))
 
 synth: $(addprefix synth-,$(SYNTH_BUILDS))
 	@for build in $(SYNTH_BUILDS); do cat $(SYNTH_DIR)/hmb_$$build/summary.txt; done
 
-# A failing step prints the end of its log, and the summary fails on any
-# missing section or unparsed line.
+# The summary fails on any missing report, section or unparsed line.
 $(addprefix synth-,$(SYNTH_BUILDS)): synth-%:
-	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
-	@mkdir -p $(SYNTH_OUT)
-	@echo "synth $*: netlist"
-	@TMPDIR=/tmp /usr/bin/time -v -o $(SYNTH_OUT)/synth_time.txt \
-		$(SYNTH_FLOW) synth > $(SYNTH_OUT)/flow.log 2>&1 \
-		|| (tail -n 30 $(SYNTH_OUT)/flow.log; exit 1)
-	@echo "synth $*: timing"
-	@HMB_TIMING_REPORT=$(abspath $(SYNTH_OUT))/timing.txt \
-		/usr/bin/time -v -o $(SYNTH_OUT)/timing_time.txt $(SYNTH_FLOW) run \
-		RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hmb_timing \
-		> $(SYNTH_OUT)/timing.log 2>&1 \
-		|| (tail -n 30 $(SYNTH_OUT)/timing.log; exit 1)
+	$(call SYNTH_STEPS,synth $*,$(SYNTH_OUT),$(SYNTH_FLOW))
 	@echo "synth $*: units"
 	@HMB_UNITS_REPORT=$(abspath $(SYNTH_OUT))/units.json TMPDIR=/tmp \
 		/usr/bin/time -v -o $(SYNTH_OUT)/units_time.txt $(SYNTH_FLOW) run-yosys \
@@ -68,26 +79,11 @@ SYNTH_UNIT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 .PHONY: synth-unit
 
 synth-unit:
-	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
-	@mkdir -p $(SYNTH_UNIT_OUT)
-	@echo "synth-unit $(SYNTH_UNIT) $(SYNTH_BUILD): netlist"
-	@TMPDIR=/tmp /usr/bin/time -v -o $(SYNTH_UNIT_OUT)/synth_time.txt \
-		$(SYNTH_UNIT_FLOW) synth > $(SYNTH_UNIT_OUT)/flow.log 2>&1 \
-		|| (tail -n 30 $(SYNTH_UNIT_OUT)/flow.log; exit 1)
-	@echo "synth-unit $(SYNTH_UNIT) $(SYNTH_BUILD): timing"
-	@HMB_TIMING_REPORT=$(abspath $(SYNTH_UNIT_OUT))/timing.txt \
-		/usr/bin/time -v -o $(SYNTH_UNIT_OUT)/timing_time.txt $(SYNTH_UNIT_FLOW) run \
-		RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=hmb_timing \
-		> $(SYNTH_UNIT_OUT)/timing.log 2>&1 \
-		|| (tail -n 30 $(SYNTH_UNIT_OUT)/timing.log; exit 1)
-	@awk '/^=== design hierarchy ===/ { top = 1 } \
-		top && $$3 == "cells" { cells = $$1 } \
-		top && $$3 ~ /DFF/ { flops += $$1 } \
-		top && $$3 ~ /^fake/ { macros += $$1 } \
-		top && /^ *Chip area for top module/ { area = $$NF } \
-		END { if (cells == "" || area == "") { print "no design totals" > "/dev/stderr"; exit 1 } \
-		      printf "cells %d\nflops %d\nmacros %d\narea %.1f\n", cells, flops, macros, area }' \
-		$(SYNTH_DIR)/unit_$(SYNTH_BUILD)/reports/asap7/hmb_pnr_$(SYNTH_UNIT)/base/synth_stat.txt \
+	$(call SYNTH_STEPS,synth-unit $(SYNTH_UNIT) $(SYNTH_BUILD),$(SYNTH_UNIT_OUT),$(SYNTH_UNIT_FLOW))
+	@$(HOST_PY) syn/report.py --build $(SYNTH_BUILD) --unit $(SYNTH_UNIT) \
+		--time $(SYNTH_UNIT_OUT)/synth_time.txt \
+		--timing-time $(SYNTH_UNIT_OUT)/timing_time.txt \
+		--timing $(SYNTH_UNIT_OUT)/timing.txt \
+		--stat $(SYNTH_DIR)/unit_$(SYNTH_BUILD)/reports/asap7/hmb_pnr_$(SYNTH_UNIT)/base/synth_stat.txt \
 		> $(SYNTH_UNIT_OUT)/summary.txt
-	@cat $(SYNTH_UNIT_OUT)/timing.txt >> $(SYNTH_UNIT_OUT)/summary.txt
 	@cat $(SYNTH_UNIT_OUT)/summary.txt
