@@ -274,6 +274,15 @@ listed below.
    * - ``summary.txt``
      - Figures of the build from ``syn/report.py``.
 
+``make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=<build>`` runs the same
+netlist and timing steps on one layout unit, with the wrapper and
+configuration of ``syn/pnr/`` and the file list of the chosen build. The time,
+timing and summary files keep the names listed above and are written to
+``build/synth/unit_<build>/<unit>/``. The unit summary takes the cells, flops,
+latches, macros and area from the flow's ``synth_stat.txt`` and gives the wall
+time and peak memory of both steps. Both summaries fail on a missing report or
+section and on any line that ``syn/report.py`` cannot parse.
+
 The pnr build gave the figures below in ``make synth-pnr``, the pnr half of
 ``make synth``, on a machine shared with other builds and layout runs. Its 16
 collars were mapped as 15 modules, one for each memory geometry.
