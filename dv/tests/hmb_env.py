@@ -24,7 +24,8 @@ from hmb_model import (ALGORITHMS, BUILDS, build_descriptors,  # noqa: E402
                        encode_program, expand, load_program, parse)
 from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells  # noqa: E402
 from hmb_model.diag import LANE_TO_PORT  # noqa: E402
-from hmb_model.fuse import RepairWord, chain_image, image_repair  # noqa: E402
+from hmb_model.fuse import (RepairWord, chain_image, image_repair,  # noqa: E402
+                            records_of)
 from hmb_model.ra import check_cover, solve  # noqa: E402
 from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds  # noqa: E402
 
@@ -239,10 +240,44 @@ class Env:
         await ClockCycles(dut.clk, 2)
         dut.fault_clear.value = 0
         dut.trst_n.value = 1
+        self.time_zero_preload = await self.clear_fuse_preload()
         self.apb = ApbMaster(ApbBus.from_entity(dut), dut.clk)
         self.apb.return_int = True
         self.apb.log.setLevel("WARNING")
         await self.reset(reset_cycles)
+
+    async def clear_fuse_preload(self):
+        """Blank every record and stuck mask that the eFuse model holds, with
+        rst_n still low; returns the indexes of (records, masks) cleared.
+
+        The preload port is not yet driven at the first clock edge, so its
+        random initial value can write one record or stuck mask.
+        """
+        dut = self.dut
+        records, masks = [], []
+        for index in range(records_of(self.build)):
+            dut.efuse_peek_addr.value = index
+            await Timer(10, unit="ps")
+            if int(dut.efuse_peek_data.value):
+                records.append(index)
+            if int(dut.efuse_peek_stuck.value):
+                masks.append(index)
+        dut.efuse_peek_addr.value = 0
+        for stuck, indexes in ((0, records), (1, masks)):
+            for index in indexes:
+                await RisingEdge(dut.clk)
+                dut.efuse_preload_we.value = 1
+                dut.efuse_preload_stuck.value = stuck
+                dut.efuse_preload_addr.value = index
+                dut.efuse_preload_data.value = 0
+        await RisingEdge(dut.clk)
+        dut.efuse_preload_we.value = 0
+        dut.efuse_preload_stuck.value = 0
+        dut.efuse_preload_addr.value = 0
+        if records or masks:
+            self.log.info("cleared a time-zero eFuse preload: records %s, stuck masks %s",
+                          records, masks)
+        return records, masks
 
     async def reset(self, cycles=8, first_addr=REG["STATUS"]):
         """Pulse rst_n, then read first_addr with the setup phase in the first
