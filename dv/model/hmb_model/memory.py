@@ -176,15 +176,16 @@ class FaultyMemory:
             return "SPARE_ROW", spare * self.desc.mux + col
         return "MAIN", self.decoder.get(addr, addr)
 
-    def _write(self, addr, data, remap):
+    def _write(self, addr, data, remap, bits=None):
         rows, _, writes = remap
         width = self.desc.width
         full = (1 << width) - 1
+        bits = full if bits is None else bits & full
         value = data & full
-        mask = full
+        mask = bits
         for io, spare in writes:
             value |= (data >> io & 1) << (width + spare)
-            mask |= 1 << (width + spare)
+            mask |= (bits >> io & 1) << (width + spare)
         space, index = self._locate(addr, rows)
         self._write_word(space, index, value, mask)
 
@@ -198,8 +199,10 @@ class FaultyMemory:
             word = (word & ~(1 << io)) | ((raw >> (width + spare) & 1) << io)
         return word
 
-    def write(self, addr, data, repair=None):
-        self._write(addr, data, self._remap(repair))
+    def write(self, addr, data, repair=None, mask=None):
+        """A write through the collar; mask is the functional bit mask, and a
+        spare IO takes the mask bit of the IO it replaces."""
+        self._write(addr, data, self._remap(repair), mask)
 
     def read(self, addr, repair=None):
         return self._read(addr, self._remap(repair))
