@@ -17,7 +17,6 @@ from hmb_model.microcode import NUM_ELEMS, Element, encode_program
 
 WATCHDOG_US = 2000
 FULL_DEPTH = 7
-BIG = 6
 
 # March C overhead limit of the first batch, interface 6.5
 FIRST_BATCH_OVERHEAD = 16
