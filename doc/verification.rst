@@ -40,7 +40,7 @@ The builds used are listed below.
      - ``rtl/hmb_test.f``
      - 16, one per collar
      - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``, ``test_random.py``,
-       ``test_stress.py``
+       ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``
    * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
@@ -786,6 +786,55 @@ listed below.
        before the run. ``stop_reversal`` of ``test_diag`` places the fail on
        the last read before the reversal instead, so its stops fall inside
        the next element. Each run is checked with ``check_diag``.
+
+4.10 Sequencer, chain and remap
+-------------------------------
+
+``test_sequencer.py`` and ``test_chain_remap.py`` check the microcode
+execution, the chain loads and the collar remap end to end against the
+model. Their cases are listed below.
+
+.. list-table:: Sequencer, chain and remap tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``uc_store_readback``
+     - Every UC_OPS and UC_CTRL bit of the 16 elements, written and read back.
+   * - ``largest_program_slots``
+     - A 16-element program of eight operations each, with every order,
+       background and operation bit, and one element of each length from 1
+       to 8 with ``loop_to`` above its element, on eight collars of
+       different geometry in all eight slots.
+   * - ``orders_every_collar``
+     - Every order and background on the 15 collars below full depth, so
+       that slots take a second memory of another geometry.
+   * - ``loop_count_and_pauses``
+     - Loop count 255, two loops in one program, a looping pause, and
+       pauses of 255, 256 and 4,099 cycles.
+   * - ``back_to_back``
+     - TEST again as soon as ``busy`` falls, a new program or a new ENABLE
+       right before CMD, then REPAIR, with every OP and the first-batch start
+       (at most 16 cycles) checked.
+   * - ``chain_every_field``
+     - 14 LOAD commands until every image bit of every collar has been
+       loaded as 1 and as 0, valid spares beyond the descriptor's counts
+       included. Images are compared with the model at the ``repair_done``
+       rise and after the command, with STATUS, ERROR, IRQ and ``func_busy``.
+   * - ``remap_edges``
+     - Every spare row and IO of every collar on the first and last two rows
+       and IOs, and two spares on one line (the higher index wins), with
+       full and masked functional writes checked at the SRAM port and reads
+       against the model, then MATS+ with the repair applied.
+   * - ``functional_beside_march``
+     - ``func_busy`` covers only the collar under test, a functional request
+       to it is ignored, and the other collars serve accesses during the
+       march.
+
+The eFuse model can hold a record or a stuck-at mask set at time zero.
+``Env.start`` clears it through the peek ports while ``rst_n`` is low, so
+every top-level test starts from a blank array unless it programs one.
 
 5. Invariants
 =============
