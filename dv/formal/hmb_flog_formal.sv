@@ -67,6 +67,7 @@ module hmb_flog_formal
   // The only initialized flop: it holds the proof's first step in reset.
   logic                  init_q = 1'b1;
   logic                  running_q;
+  logic                  diag_start_q;
   logic                  clear;
   logic                  offer;
   logic [ OFFERED_W-1:0] offered_q;
@@ -80,15 +81,19 @@ module hmb_flog_formal
     init_q <= 1'b0;
   end
 
+  // An END in the cycle after a start belongs to the memory before, because
+  // the new memory's own END needs a whole round trip.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      running_q <= 1'b0;
-      offered_q <= '0;
-      written_q <= '0;
+      running_q    <= 1'b0;
+      diag_start_q <= 1'b0;
+      offered_q    <= '0;
+      written_q    <= '0;
     end else begin
+      diag_start_q <= start && (mode == MODE_DIAG);
       if (start) begin
         running_q <= (mode == MODE_DIAG);
-      end else if (fail.last) begin
+      end else if (fail.last && !diag_start_q) begin
         running_q <= 1'b0;
       end
 
@@ -113,13 +118,15 @@ module hmb_flog_formal
   // Environment
   // ===========================================================================
   // The scheduler never arms or resumes while a fail of the diagnosed memory
-  // can arrive (hmb_flog_sva a_quiet_clear).
+  // can arrive (hmb_flog_sva a_quiet_clear), and never starts a DIAG memory
+  // in the cycle before an END reaches the log (a_start_apart_from_end).
   always_comb begin
     if (init_q) begin
       assume (!rst_n);
     end
     if (rst_n) begin
       assume (!(clear && offer));
+      assume (!(diag_start_q && fail.last));
     end
   end
 

@@ -125,6 +125,13 @@ module hmb_flog_sva
   a_start_after_end :
   assert property (start |-> !running_q);
 
+  // An END that the address generator accepts in the start cycle reaches the
+  // log one cycle later and ends the new run, and the new memory's fails are
+  // lost. The END can come from a memory of any mode, because any END ends
+  // the log's run.
+  a_start_apart_from_end :
+  assert property (start && mode == MODE_DIAG |-> !fail_last ##1 !fail_last);
+
   // ===========================================================================
   // Stop
   // ===========================================================================
