@@ -193,7 +193,10 @@ properties below against its own copy of the run state and fail count.
        STOP_N-th fail (above 96 taken as 96) and holds until it is cleared.
    * - Start
      - Slot 0 starts a memory only after the END of a DIAG memory has
-       returned.
+       returned, and no END of any memory reaches the log in the cycle of a
+       DIAG start or the cycle after it. An END in the cycle after the start
+       would otherwise clear the new memory's run flag, and its fails would
+       be lost.
    * - Reads
      - Every request is answered in the next cycle, only then, and an entry
        at or above the count reads as zero.

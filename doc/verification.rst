@@ -1379,7 +1379,9 @@ run in every Verilator test. The proofs are listed below.
      - ``hmb_flog``
      - COUNT stays within the log, COUNT plus DROPPED equals the fails
        offered since arm or resume, no entry is written twice and the written
-       entries are exactly those below COUNT.
+       entries are exactly those below COUNT. The environment never brings
+       an END in the cycle after a DIAG start, as ``a_start_apart_from_end``
+       checks in simulation.
      - k-induction, depth 4
 
 The SVA counterparts are ``a_follow_onehot`` and ``a_op_from_owner``
