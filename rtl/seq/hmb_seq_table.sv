@@ -83,6 +83,20 @@ module hmb_seq_table
   // ===========================================================================
   // Stage 2: successor and clamped loop target
   // ===========================================================================
+  // A loop target is clamped to its own element, so the target of element e
+  // is one of positions 0 to e. The one-hot pick below spans only those.
+  logic [NUM_ELEMS-1:0][NUM_ELEMS-1:0] loop_pick;
+
+  always_comb begin
+    loop_pick = '0;
+    for (int e = 0; e < NUM_ELEMS; e++) begin
+      for (int i = 0; i < e; i++) begin
+        loop_pick[e][i] = (store_ctrl[e].loop_to == ELEM_W'(i));
+      end
+      loop_pick[e][e] = (store_ctrl[e].loop_to >= ELEM_W'(e));
+    end
+  end
+
   elem_ref_t [NUM_ELEMS-1:0] next_q;
   elem_ref_t [NUM_ELEMS-1:0] again_q;
 
@@ -92,16 +106,17 @@ module hmb_seq_table
       again_q <= '0;
     end else begin
       for (int e = 0; e < NUM_ELEMS; e++) begin
+        elem_ref_t again;
         if (store_ctrl[e].last || (e == NUM_ELEMS - 1)) begin
           next_q[e] <= '{done: 1'b1, elem: ELEM_W'(e)};
         end else begin
           next_q[e] <= scan_q[e+1];
         end
-        if (store_ctrl[e].loop_to > ELEM_W'(e)) begin
-          again_q[e] <= scan_q[e];
-        end else begin
-          again_q[e] <= scan_q[store_ctrl[e].loop_to];
+        again = '0;
+        for (int i = 0; i <= e; i++) begin
+          again = again | (scan_q[i] & {$bits(elem_ref_t) {loop_pick[e][i]}});
         end
+        again_q[e] <= again;
       end
     end
   end
@@ -109,21 +124,67 @@ module hmb_seq_table
   // ===========================================================================
   // Stage 3: steps with a looping zero-length destination resolved
   // ===========================================================================
+  // destination facts of a branch
+  typedef struct packed {
+    elem_ref_t         again;
+    elem_ref_t         after;
+    logic              zero_loop;
+    logic [LOOP_W-1:0] count;
+  } dest_t;
+
+  // reach[p] holds the facts of the first element at or after p that is not
+  // transparent, built by the same chain as the scan. A successor branch then
+  // reads reach[e+1] instead of looking its destination up.
+  dest_t [NUM_ELEMS-1:0] own;
+  dest_t [NUM_ELEMS-1:0] reach;
+  dest_t [NUM_ELEMS-1:0] next_dest;
+  dest_t [NUM_ELEMS-1:0] again_dest;
+
+  always_comb begin
+    for (int e = 0; e < NUM_ELEMS; e++) begin
+      own[e] = '{
+          again: again_q[e],
+          after: next_q[e],
+          zero_loop: zero_loop[e],
+          count: store_ctrl[e].loop_count
+      };
+    end
+
+    reach[NUM_ELEMS-1] = own[NUM_ELEMS-1];
+    for (int p = NUM_ELEMS - 2; p >= 0; p--) begin
+      reach[p] = (transparent[p] && !store_ctrl[p].last) ? reach[p+1] : own[p];
+    end
+
+    for (int e = 0; e < NUM_ELEMS; e++) begin
+      if (store_ctrl[e].last || (e == NUM_ELEMS - 1)) begin
+        next_dest[e] = own[e];
+      end else begin
+        next_dest[e] = reach[e+1];
+      end
+      again_dest[e] = '0;
+      for (int i = 0; i <= e; i++) begin
+        again_dest[e] = again_dest[e] | (reach[i] & {$bits(dest_t) {loop_pick[e][i]}});
+      end
+    end
+  end
+
   // A looping zero-length pause that loops to itself always leaves with a
   // cleared counter, whatever the counter was, so it is decided as fixed.
-  function automatic branch_t resolve(input elem_ref_t dest, input logic fixed,
-                                      input logic fixed_take, input logic [LOOP_W-1:0] limit);
+  // After a loop back the counter is one higher when the destination decides,
+  // so its limit is one lower.
+  function automatic branch_t resolve(input elem_ref_t dest, input dest_t facts, input logic fixed,
+                                      input logic fixed_take, input logic loop_back);
     branch_t branch;
     logic    self_loop;
-    self_loop         = (again_q[dest.elem] == dest);
+    self_loop         = (facts.again == dest);
     branch            = '0;
     branch.dest       = dest;
-    branch.again      = again_q[dest.elem];
-    branch.after      = next_q[dest.elem];
-    branch.zero_loop  = !dest.done && zero_loop[dest.elem];
+    branch.again      = facts.again;
+    branch.after      = facts.after;
+    branch.zero_loop  = !dest.done && facts.zero_loop;
     branch.fixed      = fixed || self_loop;
     branch.fixed_take = fixed_take && !self_loop;
-    branch.limit      = limit;
+    branch.limit      = facts.count - LOOP_W'(loop_back);
     return branch;
   endfunction
 
@@ -137,9 +198,8 @@ module hmb_seq_table
     for (int e = 0; e < NUM_ELEMS; e++) begin
       logic after_zero;
       logic again_zero;
-      after_zero = !next_q[e].done && zero_loop[next_q[e].elem];
-      again_zero = !again_q[e].done && zero_loop[again_q[e].elem]
-          && (again_q[e].elem != ELEM_W'(e));
+      after_zero = !next_q[e].done && next_dest[e].zero_loop;
+      again_zero = !again_q[e].done && again_dest[e].zero_loop && (again_q[e].elem != ELEM_W'(e));
       chained[e] = member_q[e] && zero_loop[e] && (after_zero || again_zero);
     end
   end
@@ -154,22 +214,18 @@ module hmb_seq_table
     end else begin
       chained_q <= chained;
       for (int e = 0; e < NUM_ELEMS; e++) begin
-        logic [LOOP_W-1:0] loop_count;
-        logic [LOOP_W-1:0] next_count;
+        steps[e].loop <= resolve(again_q[e], again_dest[e], again_dest[e].count == '0, 1'b0, 1'b1);
 
-        // after a loop back the counter is one higher when the destination decides
-        loop_count = store_ctrl[again_q[e].elem].loop_count;
-        steps[e].loop <= resolve(again_q[e], loop_count == '0, 1'b0, loop_count - 1'b1);
-
-        // otherwise a looping element has just cleared the counter
-        next_count = store_ctrl[next_q[e].elem].loop_count;
-        steps[e].next <= resolve(next_q[e], store_ctrl[e].loop_en, next_count != '0, next_count);
+        // a looping element has just cleared the counter
+        steps[e].next <= resolve(
+            next_q[e], next_dest[e], store_ctrl[e].loop_en, next_dest[e].count != '0, 1'b0
+        );
       end
 
       // the first element never loops to an earlier one, so a looping
       // zero-length first element only clears the counter
-      if (!scan_q[0].done && zero_loop[scan_q[0].elem]) begin
-        first_q <= next_q[scan_q[0].elem];
+      if (!scan_q[0].done && reach[0].zero_loop) begin
+        first_q <= reach[0].after;
       end else begin
         first_q <= scan_q[0];
       end
