@@ -311,6 +311,60 @@ on the test build. An x on a mux input is
 accepted only where a SAT proof over the select logic, cut at the registers,
 shows that the input is never selected (the default of a complete case).
 
+4.1 Sequencer area
+------------------
+
+The sequencer unit (``hmb_pnr_seq``) holds the microcode store, the walker
+tables and one slot context with its address generator per slot. It is
+synthesized alone with ``make synth-unit SYNTH_UNIT=seq SYNTH_BUILD=pnr``,
+which maps it as one module. A generic Yosys synthesis of the same unit with
+its hierarchy kept, run outside the flow, put about two thirds of its cells in
+the walker tables (``hmb_seq_table``). Their third stage looked up the loop
+target, successor, class and loop count of every branch destination through a
+16-way multiplexer, 32 lookups of 19 bits each.
+
+The third stage now takes these facts from a chain over the element
+positions, built like the scan of the first stage, so a successor branch
+reads them without a lookup. A loop target is clamped to its own element, so
+the loop branch of element ``e`` and the clamped target of the second stage
+pick from positions 0 to ``e`` only. The tables keep their four stages and
+``uc.ready`` its four cycles. With their registers replaced by wires, which
+is their settled state, the old and new tables were shown equivalent for
+every store content by the combinational equivalence check of ABC
+(``cec``).
+
+The slot contexts and address generators were left as they are. Most of a
+context is its own read of the store and the step table, which the walker
+needs to step one element per cycle, and each address generator holds 288
+flops of fail bits for the two-cycle fail lookup. The figures of the unit
+before and after the change are listed below.
+
+.. list-table:: Sequencer unit (``make synth-unit SYNTH_UNIT=seq SYNTH_BUILD=pnr``)
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 38,812
+     - 26,445
+   * - Flops
+     - 3,236
+     - 3,222
+   * - Area, two history macros included
+     - 4,905 um2
+     - 3,826 um2
+   * - Worst setup slack, slow corner, before placement
+     - +458 ps
+     - +418 ps
+   * - Worst register-to-register slack
+     - +1,102 ps
+     - +1,006 ps
+
+The worst path in both runs is the combinational store readback from
+``uc_elem`` to ``uc_rdata``, which the change does not touch. The worst
+register-to-register path is the walker step of a slot context.
+
 5. Gate-Level Test
 ==================
 
