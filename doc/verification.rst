@@ -40,7 +40,8 @@ The builds used are listed below.
      - ``rtl/hmb_test.f``
      - 16, one per collar
      - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``, ``test_random.py``,
-       ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``
+       ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``,
+       ``test_chain_timing.py``
    * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
@@ -835,6 +836,169 @@ model. Their cases are listed below.
 The eFuse model can hold a record or a stuck-at mask set at time zero.
 ``Env.start`` clears it through the peek ports while ``rst_n`` is low, so
 every top-level test starts from a blank array unless it programs one.
+
+4.11 Chain check, run time and start latency
+--------------------------------------------
+
+``test_chain_timing.py`` makes the chain check fail from the testbench and
+compares RUN_CYCLES and the start cycles of the marches with the exact figures
+of the interface specification.
+
+A chain link is broken by holding one collar's chain output, bit ``c`` of
+``chain_so`` in ``hmb_top``. The testbench control file marks ``chain_so``
+forceable, and the test writes ``chain_so__VforceEn`` and
+``chain_so__VforceVal`` on a falling edge, because Verilator's VPI does not
+apply a cocotb Force. The link is held at the opposite of the bit it carries
+at the first chosen shift edge, for three or four edges. The model
+``hmb_model.chain`` shifts the chain bit by bit with the same held edges. It
+is aligned on the first cycle in which a collar of the chain changes, and from
+there every collar image of the chain must equal the model after every shift
+edge, so a load that does not shift one bit per cycle fails. The model also
+gives the bits the tail returns and their CRC-32 against the images of the
+last load (all zero after reset), which decides whether the check must fail.
+
+A break while the old content or the header crosses the link must fail the
+check and leave every collar with its new image. A break while a downstream
+image crosses it must pass the check, leave that image wrong, and make the
+next LOAD fail because the chain no longer returns the last loaded image.
+Every LOAD is checked for the collar images of all four chains, STATUS
+(LOAD_ERROR or REPAIR_DONE, BUSY low), ERROR.LOAD, IRQ.DONE and the ``irq``
+pin, the fall of ``repair_done`` and its rise only after a passing check,
+``func_busy`` high on every collar while ``repair_done`` is low, and a
+duration of at least ``L + 32`` cycles.
+
+RUN_CYCLES must equal ``e - t0``, where ``t0`` is the cycle in which the CMD
+write completes (the acceptance cycle of a command that is not held for a
+microcode write) and ``e`` is the first cycle after it with BUSY low. BUSY
+must stay high from ``t0 + 1`` to ``e - 1``, and ``irq`` (CTRL.IRQ_EN set)
+must stay low in that time and be high after it.
+
+For a first-batch memory at distance ``d``, the first OP must reach the SRAM
+port exactly ``6 + d + max(0, r - g)`` cycles after ``t0``. Here ``g`` is the
+number of cycles from the completion of the last ENABLE or BUDGET write to
+``t0``, and ``r`` is the preparation time of the batch, given below. The March
+C overhead ``t1 - t0 + 1 - 11N`` must equal the same figure. The expected
+values follow from the 6-cycle and 5-cycle batch preparation and the
+``6 + d`` overhead of interface section 6.5, with the batch started in the
+acceptance cycle or in the cycle it is ready, whichever is later.
+
+.. list-table:: Batch preparation time
+   :header-rows: 1
+
+   * - Write before CMD
+     - ``r`` (cycles)
+   * - ENABLE that changes the mask
+     - 6
+   * - BUDGET that changes the budget
+     - 5
+   * - ENABLE with the mask it already holds
+     - 0
+
+Memories that wait for BUDGET cannot be placed in absolute lane cycles from
+the pins. Their lane SELECT cycles are taken as the first port OP minus
+``3 + d + 1``, and those of memories released together by the end of one
+heavier memory must be consecutive, one per cycle in ascending collar ID.
+With distances from 0 to 6 among them, a lane-to-port latency other than
+``3 + d`` breaks this spacing.
+
+The cases are listed below.
+
+.. list-table:: Chain check, run time and start latency tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``chain_break_returned``
+     - On chain 1 the output of collar 5 is held for shift edges 20 to 22,
+       while the old content of collar 1 passes, and on chain 3 the output
+       of the tail collar 15 for edges 240 to 243, while the header leaves
+       the chain. Each break LOAD comes after a clean LOAD of another random
+       file and is followed by a LOAD of the same file, which must pass and
+       clear STATUS.LOAD_ERROR.
+   * - ``chain_break_image``
+     - On chain 0 the output of collar 4 is held for edges 120 to 122, while
+       the image of collar 12 passes. The LOAD passes with that image wrong,
+       the next LOAD of the same file fails and the one after passes.
+   * - ``chain_break_power_on``
+     - The output of collar 6 is held at 1 through ``rst_n`` and the whole
+       power-on load. The power-on sequence ends with BUSY low, LOAD_ERROR,
+       ERROR.LOAD and ``repair_done`` low, collars 10 and 14 holding ones and
+       every other collar zero. With the link released the next LOAD fails,
+       because collars 10 and 14 return ones, and the one after passes.
+   * - ``run_cycles_march_c``
+     - March C alone on collars 0, 13, 2, 5 and 11 (distances 0, 1, 2, 5 and
+       6, read latencies 1 to 3): RUN_CYCLES, the ``6 + d`` overhead, every
+       OP on its planned cycle, and an end no earlier than
+       ``t1 + read_lat + d + 2``. Then a LOAD, and RUN_CYCLES unchanged by a
+       refused RESUME and an ABORT while idle.
+   * - ``run_cycles_repair``
+     - REPAIR of collars 0, 1, 12 and 13, three of them with faults that one
+       round repairs (model ``repair_rounds``). RUN_CYCLES, the statuses, one
+       fall and rise of ``repair_done`` at least ``L + 32`` cycles apart for
+       the longest chain, every retest after that rise, and an end after the
+       last retest read has returned.
+   * - ``first_batch_overhead``
+     - Collars 0, 1, 2, 3, 4, 5, 8 and 11 (distances 0 to 6) as one batch,
+       with collar 14 toggled in ENABLE so that every ENABLE write changes
+       the mask. CMD is written 20, 6, 5, 4 and 3 cycles after an ENABLE
+       write, 3 cycles after an unchanged ENABLE write and 6, 5 and 3 cycles
+       after a BUDGET write, all on the pins. Every batch memory is checked
+       against the formula above and every OP against the plan.
+   * - ``later_start_latency``
+     - Under BUDGET 40, collar 3 (weight 40) runs alone and collars 4, 5, 8
+       and 9 start after it. Under BUDGET 24, collar 10 runs alone and
+       collars 11, 12 and 13 start after it. The later memories cover
+       distances 0 to 6, and their SELECT cycles must be consecutive.
+
+The RUN_CYCLES values measured by ``make test-top`` on the test build are
+listed below.
+
+.. list-table:: Measured RUN_CYCLES
+   :header-rows: 1
+
+   * - Command
+     - Collars
+     - Distance
+     - Read latency
+     - Words
+     - RUN_CYCLES
+   * - TEST, March C
+     - 0
+     - 0
+     - 1
+     - 16
+     - 202
+   * - TEST, March C
+     - 13
+     - 1
+     - 2
+     - 44
+     - 513
+   * - TEST, March C
+     - 2
+     - 2
+     - 3
+     - 80
+     - 912
+   * - TEST, March C
+     - 5
+     - 5
+     - 3
+     - 40
+     - 478
+   * - TEST, March C
+     - 11
+     - 6
+     - 3
+     - 36
+     - 436
+   * - REPAIR, March C
+     - 0, 1, 12, 13
+     -
+     -
+     -
+     - 1,358
 
 5. Invariants
 =============

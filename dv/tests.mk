@@ -5,7 +5,8 @@
 PYTHON      ?= python3
 TOP_TESTS   := dv/tests/test_top.py dv/tests/test_diag.py dv/tests/test_fuse.py \
                dv/tests/test_tap.py dv/tests/test_power_on.py dv/tests/test_sram_model.py \
-               dv/tests/test_sequencer.py dv/tests/test_chain_remap.py
+               dv/tests/test_sequencer.py dv/tests/test_chain_remap.py \
+               dv/tests/test_chain_timing.py
 
 .PHONY: test-top test-top-smoke test-power-on test-load
 

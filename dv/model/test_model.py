@@ -4,11 +4,12 @@
 
 import itertools
 import random
+import zlib
 
 import pytest
 
 from hmb_model import Descriptor, descriptor, expand, load_program, op_count, parse
-from hmb_model import fuse
+from hmb_model import chain, fuse
 from hmb_model.fuse import Record
 from hmb_model.march import address_order, expected_word
 from hmb_model.memory import FaultyMemory, Repair, failing_cells
@@ -425,3 +426,40 @@ def test_rrf_write_limits():
     for fields in refused:
         word, was_refused = fuse.rrf_write(before, desc, fields, 0xA5)
         assert was_refused and word == before
+
+
+def test_chain_crc_matches_zlib():
+    rng = random.Random(31)
+    for size in (0, 1, 4, 37):
+        data = bytes(rng.getrandbits(8) for _ in range(size))
+        bits = [bit for byte in data for bit in chain.bits_of(byte, 8)]
+        assert chain.crc32(bits) == zlib.crc32(data)
+
+
+def test_chain_load_returns_old_content():
+    """An unbroken load leaves every image in place and returns the old
+    content then the header. A link held at the opposite of one bit fails
+    the check while that bit still has to leave the tail, and leaves a
+    wrong image once it is new content."""
+    descs = [descriptor(collar) for collar in range(16)]
+    rng = random.Random(47)
+    for number in range(chain.CHAINS):
+        order = chain.members(descs, number)
+        held = {cid: rng.getrandbits(descs[cid].img_len) for cid in range(16)}
+        images = {cid: rng.getrandbits(descs[cid].img_len) for cid in range(16)}
+        model, passed = chain.load(descs, number, held, images)
+        assert passed and model.images() == {cid: images[cid] for cid in order}
+        assert model.returned == chain.expected_return(descs, number, held)
+
+        link = order[1]
+        passing = sum(descs[cid].img_len for cid in order[:2]) + chain.HEADER_BITS
+        for edge, leaves in ((passing - 1, True), (passing, False)):
+            probe = chain.Chain(descs, number, held)
+            stream = chain.load_stream(descs, number, images)
+            for bit in stream[:edge]:
+                probe.shift(bit)
+            forced = {edge: {link: 1 - probe.output(link)}}
+            model, passed = chain.load(descs, number, held, images, forced)
+            assert passed != leaves
+            wrong = model.images() != {cid: images[cid] for cid in order}
+            assert wrong != leaves
