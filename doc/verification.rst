@@ -898,8 +898,10 @@ Memories that wait for BUDGET cannot be placed in absolute lane cycles from
 the pins. Their lane SELECT cycles are taken as the first port OP minus
 ``3 + d + 1``, and those of memories released together by the end of one
 heavier memory must be consecutive, one per cycle in ascending collar ID.
-With distances from 0 to 6 among them, a lane-to-port latency other than
-``3 + d`` breaks this spacing.
+With distances from 0 to 6 among them, a latency that does not grow by
+exactly one cycle per stage of distance breaks this spacing. A constant error
+in the 3 cycles cannot be seen from the pins for these memories, and only the
+first batch fixes it, through the ``6 + d`` overhead.
 
 The cases are listed below.
 
@@ -951,8 +953,9 @@ The cases are listed below.
        collars 11, 12 and 13 start after it. The later memories cover
        distances 0 to 6, and their SELECT cycles must be consecutive.
 
-The RUN_CYCLES values measured by ``make test-top`` on the test build are
-listed below.
+The RUN_CYCLES values printed by ``run_cycles_march_c`` and
+``run_cycles_repair`` under ``make test-top`` on the test build are listed
+below.
 
 .. list-table:: Measured RUN_CYCLES
    :header-rows: 1

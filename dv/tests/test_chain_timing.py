@@ -330,8 +330,7 @@ async def chain_break_image(dut):
     failures = []
     words = random_file(env.descs, "image")
     await write_file(env, words)
-    passed, errors = await load_effects(env, pins, label + ", clean load", chain, words,
-                                            loaded)
+    _, errors = await load_effects(env, pins, label + ", clean load", chain, words, loaded)
     failures += errors
 
     words = random_file(env.descs, "image-next")
