@@ -29,7 +29,7 @@ OUTPUT = hmb_env.BUILD / "coverage"
 # Top-level test modules, without the unit benches
 MODULES = ["test_top", "test_fuse", "test_tap", "test_diag", "test_power_on",
            "test_microcode", "test_must_repair", "test_commands", "test_random",
-           "test_stress"]
+           "test_stress", "test_sequencer", "test_chain_remap", "test_chain_timing"]
 
 
 # =============================================================================
