@@ -81,6 +81,16 @@ module hmb_collar
     logic [SPARE_W-1:0] index;
   } row_remap_t;
 
+  // expected polarity of the even and odd IOs
+  typedef logic [1:0] polarity_t;
+
+  typedef struct packed {
+    logic              write;
+    logic [ADDR_W-1:0] addr;
+    polarity_t         polarity;
+    logic [TAG_W-1:0]  tag;
+  } op_t;
+
   typedef struct packed {
     logic                req;
     logic                we;
@@ -93,10 +103,7 @@ module hmb_collar
   typedef struct packed {
     logic             read;
     logic             last;
-    logic             data;
-    bg_e              bg;
-    logic             row_par;
-    logic             col_par;
+    polarity_t        polarity;
     logic [TAG_W-1:0] tag;
   } expect_t;
 
@@ -185,13 +192,32 @@ module hmb_collar
     return lanes;
   endfunction
 
-  // background expansion
-  function automatic logic [PORT_DW-1:0] expand(input logic data, input bg_e bg,
-                                                input logic row_par, input logic col_par);
-    logic [PORT_DW-1:0] word;
-    logic               col_stripe;
-    logic               bg_bit;
-    for (int b = 0; b < PORT_DW; b++) begin
+  // Column spares that name an IO below the width. A test word only holds
+  // two polarities, so its spare lanes are picked by the IO's parity instead
+  // of the full decode.
+  logic [SPARE_COLS-1:0] col_used;
+
+  always_comb begin
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      col_used[j] = col_valid[j] && col_io[j] < IO_W'(WIDTH);
+    end
+  end
+
+  function automatic logic [SPARE_COLS-1:0] test_lanes(input polarity_t polarity);
+    logic [SPARE_COLS-1:0] lanes;
+    for (int j = 0; j < SPARE_COLS; j++) begin
+      lanes[j] = col_used[j] && polarity[col_io[j][0]];
+    end
+    return lanes;
+  endfunction
+
+  // background polarity of the even and odd IOs
+  function automatic polarity_t background(input logic data, input bg_e bg, input logic row_par,
+                                           input logic col_par);
+    polarity_t polarity;
+    logic      col_stripe;
+    logic      bg_bit;
+    for (int b = 0; b < 2; b++) begin
       col_stripe = (MUX_LOG2 == 0) ? b[0] : col_par;
       case (bg)
         BG_CHECKER:    bg_bit = row_par ^ col_stripe;
@@ -199,7 +225,16 @@ module hmb_collar
         BG_COL_STRIPE: bg_bit = col_stripe;
         default:       bg_bit = 1'b0;
       endcase
-      word[b] = data ^ bg_bit;
+      polarity[b] = data ^ bg_bit;
+    end
+    return polarity;
+  endfunction
+
+  // IO word from the two polarities
+  function automatic logic [PORT_DW-1:0] expand(input polarity_t polarity);
+    logic [PORT_DW-1:0] word;
+    for (int b = 0; b < PORT_DW; b++) begin
+      word[b] = polarity[b%2];
     end
     return word & IO_MASK;
   endfunction
@@ -226,17 +261,26 @@ module hmb_collar
   // Command register and selection
   // ===========================================================================
   // Only the command kind is reset. The payload flops load every cycle and
-  // are read only under an OP or END kind.
+  // are read only under an OP or END kind. The background fields are folded
+  // into the two IO polarities before the register, which is all that the
+  // write word and the compare need.
   cmd_t      cmd_in;
-  cmd_t      cmd_q;
   cmd_kind_e cmd_kind_q;
-  cmd_t      cmd_data_q;
+  op_t       op_d;
+  op_t       op_q;
   logic      select_hit;
   logic      selected_q;
   logic      check_last;
 
   assign cmd_in     = bus.cmd;
   assign select_hit = cmd_in.kind == CMD_SELECT && cmd_in.addr[COLLAR_W-1:0] == collar_id;
+
+  always_comb begin
+    op_d.write    = cmd_in.write;
+    op_d.addr     = cmd_in.addr;
+    op_d.polarity = background(cmd_in.data, cmd_in.bg, cmd_in.row_par, cmd_in.col_par);
+    op_d.tag      = cmd_in.tag;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -247,12 +291,7 @@ module hmb_collar
   end
 
   always_ff @(posedge clk) begin
-    cmd_data_q <= cmd_in;
-  end
-
-  always_comb begin
-    cmd_q      = cmd_data_q;
-    cmd_q.kind = cmd_kind_q;
+    op_q <= op_d;
   end
 
   // SELECT wins over the END leaving in the same cycle
@@ -276,33 +315,30 @@ module hmb_collar
   port_t                 port_q;
   expect_t               expect_d;
 
-  assign op_valid  = cmd_q.kind == CMD_OP;
-  assign end_valid = cmd_q.kind == CMD_END;
-  assign test_word = expand(cmd_q.data, cmd_q.bg, cmd_q.row_par, cmd_q.col_par);
+  assign op_valid  = cmd_kind_q == CMD_OP;
+  assign end_valid = cmd_kind_q == CMD_END;
+  assign test_word = expand(op_q.polarity);
 
   always_comb begin
     port_d = '0;
     if (op_valid) begin
       port_d.req   = 1'b1;
-      port_d.we    = cmd_q.write;
-      port_d.addr  = PORT_AW'(cmd_q.addr);
-      port_d.spare = row_lookup(ROW_W'(cmd_q.addr >> MUX_LOG2));
-      if (cmd_q.write) begin
-        port_d.wdata = {spare_lanes(test_word), test_word};
-        port_d.wmask = {spare_lanes(IO_MASK), IO_MASK};
+      port_d.we    = op_q.write;
+      port_d.addr  = PORT_AW'(op_q.addr);
+      port_d.spare = row_lookup(ROW_W'(op_q.addr >> MUX_LOG2));
+      if (op_q.write) begin
+        port_d.wdata = {test_lanes(op_q.polarity), test_word};
+        port_d.wmask = {col_used, IO_MASK};
       end
     end
   end
 
   always_comb begin
-    expect_d         = '0;
-    expect_d.read    = op_valid && !cmd_q.write;
-    expect_d.last    = end_valid;
-    expect_d.data    = cmd_q.data;
-    expect_d.bg      = cmd_q.bg;
-    expect_d.row_par = cmd_q.row_par;
-    expect_d.col_par = cmd_q.col_par;
-    expect_d.tag     = cmd_q.tag;
+    expect_d          = '0;
+    expect_d.read     = op_valid && !op_q.write;
+    expect_d.last     = end_valid;
+    expect_d.polarity = op_q.polarity;
+    expect_d.tag      = op_q.tag;
   end
 
   // SRAM port register, request reset only
@@ -368,17 +404,19 @@ module hmb_collar
   logic                fail_last_q;
   fail_t               fail_data_q;
 
-  assign expected   = expand(check.data, check.bg, check.row_par, check.col_par);
+  assign expected   = expand(check.polarity);
   assign miscompare = (read_word ^ expected) & IO_MASK;
 
+  // A read that compares clean has zero bits anyway, so the bits are gated by
+  // the read flag alone and not by the miscompare reduction.
   always_comb begin
     fail_d = '0;
     if (check.last) begin
       fail_d.last = 1'b1;
       fail_d.tag  = check.tag;
-    end else if (check.read && |miscompare) begin
-      fail_d.valid = 1'b1;
-      fail_d.tag   = check.tag;
+    end else if (check.read) begin
+      fail_d.valid = |miscompare;
+      fail_d.tag   = fail_d.valid ? check.tag : '0;
       fail_d.bits  = DATA_W'(miscompare);
     end
   end
