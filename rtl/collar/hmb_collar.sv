@@ -89,7 +89,7 @@ module hmb_collar
     logic [ADDR_W-1:0] addr;
     polarity_t         polarity;
     logic [TAG_W-1:0]  tag;
-  } op_t;
+  } cmd_data_t;
 
   typedef struct packed {
     logic                req;
@@ -266,8 +266,8 @@ module hmb_collar
   // write word and the compare need.
   cmd_t      cmd_in;
   cmd_kind_e cmd_kind_q;
-  op_t       op_d;
-  op_t       op_q;
+  cmd_data_t cmd_data_d;
+  cmd_data_t cmd_data_q;
   logic      select_hit;
   logic      selected_q;
   logic      check_last;
@@ -276,10 +276,10 @@ module hmb_collar
   assign select_hit = cmd_in.kind == CMD_SELECT && cmd_in.addr[COLLAR_W-1:0] == collar_id;
 
   always_comb begin
-    op_d.write    = cmd_in.write;
-    op_d.addr     = cmd_in.addr;
-    op_d.polarity = background(cmd_in.data, cmd_in.bg, cmd_in.row_par, cmd_in.col_par);
-    op_d.tag      = cmd_in.tag;
+    cmd_data_d.write    = cmd_in.write;
+    cmd_data_d.addr     = cmd_in.addr;
+    cmd_data_d.polarity = background(cmd_in.data, cmd_in.bg, cmd_in.row_par, cmd_in.col_par);
+    cmd_data_d.tag      = cmd_in.tag;
   end
 
   always_ff @(posedge clk) begin
@@ -291,7 +291,7 @@ module hmb_collar
   end
 
   always_ff @(posedge clk) begin
-    op_q <= op_d;
+    cmd_data_q <= cmd_data_d;
   end
 
   // SELECT wins over the END leaving in the same cycle
@@ -317,17 +317,17 @@ module hmb_collar
 
   assign op_valid  = cmd_kind_q == CMD_OP;
   assign end_valid = cmd_kind_q == CMD_END;
-  assign test_word = expand(op_q.polarity);
+  assign test_word = expand(cmd_data_q.polarity);
 
   always_comb begin
     port_d = '0;
     if (op_valid) begin
       port_d.req   = 1'b1;
-      port_d.we    = op_q.write;
-      port_d.addr  = PORT_AW'(op_q.addr);
-      port_d.spare = row_lookup(ROW_W'(op_q.addr >> MUX_LOG2));
-      if (op_q.write) begin
-        port_d.wdata = {test_lanes(op_q.polarity), test_word};
+      port_d.we    = cmd_data_q.write;
+      port_d.addr  = PORT_AW'(cmd_data_q.addr);
+      port_d.spare = row_lookup(ROW_W'(cmd_data_q.addr >> MUX_LOG2));
+      if (cmd_data_q.write) begin
+        port_d.wdata = {test_lanes(cmd_data_q.polarity), test_word};
         port_d.wmask = {col_used, IO_MASK};
       end
     end
@@ -335,10 +335,10 @@ module hmb_collar
 
   always_comb begin
     expect_d          = '0;
-    expect_d.read     = op_valid && !op_q.write;
+    expect_d.read     = op_valid && !cmd_data_q.write;
     expect_d.last     = end_valid;
-    expect_d.polarity = op_q.polarity;
-    expect_d.tag      = op_q.tag;
+    expect_d.polarity = cmd_data_q.polarity;
+    expect_d.tag      = cmd_data_q.tag;
   end
 
   // SRAM port register, request reset only
