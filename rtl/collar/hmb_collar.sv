@@ -85,19 +85,17 @@ module hmb_collar
   typedef logic [1:0] polarity_t;
 
   typedef struct packed {
-    logic              write;
-    logic [ADDR_W-1:0] addr;
-    polarity_t         polarity;
-    logic [TAG_W-1:0]  tag;
+    logic               write;
+    logic [PORT_AW-1:0] addr;
+    polarity_t          polarity;
+    logic [TAG_W-1:0]   tag;
   } cmd_data_t;
 
   typedef struct packed {
-    logic                req;
-    logic                we;
-    logic [PORT_AW-1:0]  addr;
-    row_remap_t          spare;
-    logic [PORT_MDW-1:0] wdata;
-    logic [PORT_MDW-1:0] wmask;
+    logic               req;
+    logic               we;
+    logic [PORT_AW-1:0] addr;
+    polarity_t          polarity;
   } port_t;
 
   typedef struct packed {
@@ -277,7 +275,7 @@ module hmb_collar
 
   always_comb begin
     cmd_data_d.write    = cmd_in.write;
-    cmd_data_d.addr     = cmd_in.addr;
+    cmd_data_d.addr     = PORT_AW'(cmd_in.addr);
     cmd_data_d.polarity = background(cmd_in.data, cmd_in.bg, cmd_in.row_par, cmd_in.col_par);
     cmd_data_d.tag      = cmd_in.tag;
   end
@@ -308,27 +306,24 @@ module hmb_collar
   // ===========================================================================
   // Test port stage
   // ===========================================================================
-  logic                  op_valid;
-  logic                  end_valid;
-  logic    [PORT_DW-1:0] test_word;
-  port_t                 port_d;
-  port_t                 port_q;
-  expect_t               expect_d;
+  logic    op_valid;
+  logic    end_valid;
+  port_t   port_d;
+  port_t   port_q;
+  expect_t expect_d;
 
   assign op_valid  = cmd_kind_q == CMD_OP;
   assign end_valid = cmd_kind_q == CMD_END;
-  assign test_word = expand(cmd_data_q.polarity);
 
+  // A read registers zero polarities, so that its write data is zero.
   always_comb begin
     port_d = '0;
     if (op_valid) begin
-      port_d.req   = 1'b1;
-      port_d.we    = cmd_data_q.write;
-      port_d.addr  = PORT_AW'(cmd_data_q.addr);
-      port_d.spare = row_lookup(ROW_W'(cmd_data_q.addr >> MUX_LOG2));
+      port_d.req  = 1'b1;
+      port_d.we   = cmd_data_q.write;
+      port_d.addr = cmd_data_q.addr;
       if (cmd_data_q.write) begin
-        port_d.wdata = {test_lanes(cmd_data_q.polarity), test_word};
-        port_d.wmask = {col_used, IO_MASK};
+        port_d.polarity = cmd_data_q.polarity;
       end
     end
   end
@@ -452,20 +447,26 @@ module hmb_collar
   // ===========================================================================
   logic       func_access;
   row_remap_t func_spare;
+  row_remap_t test_spare;
 
   assign func_busy   = !rst_n || !bus.repair_done || selected_q || select_hit;
   assign func_access = func_req && !func_busy;
   assign func_spare  = row_lookup(ROW_W'(func_addr >> MUX_LOG2));
+
+  // The test row lookup and spare lanes follow the port register, which then
+  // holds only the address and the polarities. The repair register does not
+  // shift while a memory is under test.
+  assign test_spare  = port_q.req ? row_lookup(ROW_W'(port_q.addr >> MUX_LOG2)) : '0;
 
   always_comb begin
     if (selected_q) begin
       mem_req          = port_q.req;
       mem_we           = port_q.we;
       mem_addr         = port_q.addr;
-      mem_spare_row_en = port_q.spare.hit;
-      mem_spare_row    = port_q.spare.index;
-      mem_wdata        = port_q.wdata;
-      mem_wmask        = port_q.wmask;
+      mem_spare_row_en = test_spare.hit;
+      mem_spare_row    = test_spare.index;
+      mem_wdata        = {test_lanes(port_q.polarity), expand(port_q.polarity)};
+      mem_wmask        = {col_used & {SPARE_COLS{port_q.we}}, IO_MASK & {PORT_DW{port_q.we}}};
     end else begin
       mem_req          = func_access;
       mem_we           = func_access && func_we;
