@@ -374,6 +374,75 @@ The worst path in both runs is the combinational store readback from
 ``uc_elem`` to ``uc_rdata``, which the change does not touch. The worst
 register-to-register path is the walker step of a slot context.
 
+4.2 Collar area
+---------------
+
+Each collar is a layout unit of its own, and ``make synth-unit
+SYNTH_UNIT=collar_<n> SYNTH_BUILD=pnr`` gives its cells, flops, area and worst
+setup slack before placement. Flops took 30% to 43% of a collar's area, the
+larger share in narrow memories with a read latency of 3. Most of the rest is
+column repair, which is the read-data mux of every IO over the four spare IOs,
+the steering of the functional write data and mask to the spare IOs, and the
+decode of the column spares. The repair register comes next, because each of
+its bits needs a reset and a shift enable in front of a plain flop. These
+parts are the collar's function and were kept.
+
+Three parts were carried that neither function nor timing needed, and they
+were cut:
+
+* The command register, every stage of the expected-data delay line and the
+  SRAM port register held the data bit, background and parities of an OP. A
+  test word has only two polarities, one for the even and one for the odd
+  IOs, and they are equal when the memory has a column mux. The background is
+  now folded into the two polarities ahead of the command register, and only
+  they are passed on.
+* The SRAM port register held the whole test write word and mask with their
+  spare IO bits, and the spare row. It now holds the request, write enable,
+  address and polarities. The test row lookup and the spare IO bits are formed
+  after it, from the repair register, which never shifts while a memory is
+  under test. A spare IO bit is taken from the polarity of its IO's parity
+  instead of through the column decode.
+* The bits of a fail word are gated by the read flag alone, because a read
+  that compares clean has zero bits anyway.
+
+The ports, the cycle figures and the logic of the functional paths are
+unchanged, and a test drives the same values at the SRAM port as before. The
+three collars below were measured before and after the cuts. The pnr build
+has no 16K-word memory, so collar 7 stands for the largest.
+
+.. list-table:: Collar units before and after the cuts (``make synth-unit SYNTH_BUILD=pnr``)
+   :header-rows: 1
+
+   * - Collar
+     - Memory
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst slack (ps)
+   * - 14
+     - 16 x 8, read latency 3
+     - 965 to 891
+     - 153 to 118
+     - 130.4 to 112.7
+     - +596 to +591
+   * - 8
+     - 128 x 32, read latency 2
+     - 1,591 to 1,569
+     - 180 to 149
+     - 206.2 to 197.2
+     - +504 to +508
+   * - 7
+     - 1,024 x 32, read latency 1
+     - 1,707 to 1,607
+     - 179 to 152
+     - 215.6 to 199.6
+     - +520 to +546
+
+Over all 16 collar units the cells fell from 22,121 to 21,083, the flops from
+2,664 to 2,201 and the area from 2,840 um2 to 2,637 um2, which is 7.2%. The
+worst slack of any collar unit rose from +483 ps to +496 ps, and in every unit
+the worst path runs from port to port, as it did before.
+
 5. Gate-Level Test
 ==================
 
