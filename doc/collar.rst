@@ -87,10 +87,13 @@ the OP is on ``bus.cmd``.
      - Work
    * - 1
      - ``cmd_q``
-     - Command held. Row compare, background expansion and spare IO steering run from it.
+     - Command held, with the background already folded into the expected
+       polarity of the even and of the odd IOs.
    * - 2
      - ``port_q``, ``expect_q[0]``
-     - SRAM port driven. The expected fields enter the delay line.
+     - SRAM port driven. The row compare, the write word and the spare IO
+       lanes are formed from the port register, and the polarities enter the
+       expected-data delay line.
    * - ``2 + read_lat``
      - ``expect_q[read_lat]``
      - Read data returned, repaired and compared over the memory's width.
@@ -109,8 +112,15 @@ leaves after the fail word of the last read. It returns as a word with
 A test write drives the expected word on the IOs below the width and sets their
 mask bits, so every IO is written. The expected bit ``b`` is ``data`` XORed with
 the background bit. The column stripe of the background is ``b[0]`` when
-``mux_log2`` is 0 and ``col_par`` otherwise. Bits above the width that are not
-an active spare IO are driven to zero. A read drives a zero mask.
+``mux_log2`` is 0 and ``col_par`` otherwise. Every even IO therefore carries one
+polarity and every odd IO the other, and the collar keeps only these two bits
+per OP. A spare IO takes the polarity of the IO it replaces. Bits above the
+width that are not an active spare IO are driven to zero. A read drives a zero
+mask.
+
+The test row compare reads the repair register in cycle 2, one cycle after the
+command register. The register never shifts while the collar is selected,
+because chains are loaded only when no memory is under test.
 
 2.4 Repair
 ----------
@@ -165,9 +175,10 @@ otherwise.
      - IDLE
      - Command kind from the leaf node.
    * - ``cmd_data_q``
-     - 26
+     - ``PORT_AW + 9``
      - none
-     - Command fields, read only under an OP or END kind.
+     - Write flag, address, the two polarities and the tag, read only under
+       an OP or END kind.
    * - ``selected_q``
      - 1
      - 0
@@ -177,17 +188,17 @@ otherwise.
      - 0
      - Test request to the SRAM port.
    * - ``port_data_q``
-     - 314
+     - ``PORT_AW + 3``
      - none
-     - Write enable, address, spare row and masked write data, zero without a request.
+     - Write enable, address and the two polarities, zero without a request.
    * - ``expect_read_q``, ``expect_last_q``
      - ``2 * (read_lat + 1)``
      - 0
      - Read and END flags of the expected-data delay line.
    * - ``expect_data_q``
-     - ``11 * (read_lat + 1)``
+     - ``8 * (read_lat + 1)``
      - none
-     - Data, background, parities and tag.
+     - The two polarities and the tag.
    * - ``fail_valid_q``, ``fail_last_q``
      - 2
      - 0
@@ -350,7 +361,7 @@ below.
    * - ``hmb_collar_sva``
      - No functional request reaches the SRAM while busy, and every request passes while not busy.
    * - ``hmb_collar_sva``
-     - The chain shifts only while ``repair_done`` is low.
+     - The chain shifts only while ``repair_done`` is low and the collar is not selected.
    * - ``hmb_tbus_sva``
      - A collar is selected by at most one lane, and not while its previous END is still returning.
    * - ``hmb_tbus_sva``

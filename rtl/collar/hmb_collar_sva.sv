@@ -120,6 +120,11 @@ module hmb_collar_sva
   a_chain_idle :
   assert property (chain_shift |-> !repair_done);
 
+  // The test row lookup and spare lanes read the repair register after the
+  // port register, so the register must hold still while the collar is selected.
+  a_chain_unselected :
+  assert property (chain_shift |-> !selected_q);
+
 endmodule
 
 bind hmb_collar hmb_collar_sva #(
