@@ -272,28 +272,28 @@ module hmb_rdist_chain
   logic [         31:0] tail_crc;
   logic [         31:0] expect_crc;
   logic [         31:0] image_crc;
-  logic [         31:0] stored_crc;
-  logic                 stored_valid;
+  logic                 loaded;
   logic                 expect_header;
   logic [HDR_IDX_W-1:0] expect_index;
 
   assign expect_header = (count >= COUNT_W'(LEN));
   assign expect_index  = HDR_IDX_W'(count - COUNT_W'(LEN));
 
+  // The image CRC is kept after a load and seeds the expected CRC of the next
+  // one, so no separate copy of it is stored.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tail_crc     <= '1;
-      expect_crc   <= '1;
-      image_crc    <= '1;
-      stored_crc   <= '1;
-      stored_valid <= 1'b0;
-      finished     <= 1'b0;
-      mismatch     <= 1'b0;
+      tail_crc   <= '1;
+      expect_crc <= '1;
+      image_crc  <= '1;
+      loaded     <= 1'b0;
+      finished   <= 1'b0;
+      mismatch   <= 1'b0;
     end else begin
       finished <= finish;
       if (start) begin
         tail_crc   <= '1;
-        expect_crc <= stored_valid ? stored_crc : '1;
+        expect_crc <= loaded ? image_crc : '1;
         image_crc  <= '1;
         mismatch   <= 1'b0;
       end else begin
@@ -302,16 +302,15 @@ module hmb_rdist_chain
         end
         if (shift_next && expect_header) begin
           expect_crc <= crc32_bit(expect_crc, HEADER[expect_index]);
-        end else if (shift_next && !stored_valid) begin
+        end else if (shift_next && !loaded) begin
           expect_crc <= crc32_bit(expect_crc, 1'b0);
         end
         if (image_step) begin
           image_crc <= crc32_bit(image_crc, image_bit);
         end
         if (finish) begin
-          mismatch     <= (tail_crc != expect_crc);
-          stored_crc   <= image_crc;
-          stored_valid <= 1'b1;
+          mismatch <= (tail_crc != expect_crc);
+          loaded   <= 1'b1;
         end
       end
     end
