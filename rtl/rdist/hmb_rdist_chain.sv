@@ -42,10 +42,76 @@ module hmb_rdist_chain
   localparam int unsigned STREAM_W = 2 ** FIELD_W;
   localparam logic [CHAIN_HDR_W-1:0] HEADER = CHAIN_HEADER | CHAIN_HDR_W'(CHAIN);
 
-  // every bit position of a field must be in the stream
-  if (ROW_W + 1 > STREAM_W) begin : g_bad_field
-    $error("hmb_rdist_chain: a field of %0d bits exceeds the bit counter", ROW_W + 1);
+  // Largest spare counts and field widths of the collars walked. Each starts
+  // at 1 to avoid empty vectors, and the other descriptor fields are unused.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic desc_t widest_image();
+    desc_t       widest;
+    desc_t       desc;
+    int unsigned id;
+    widest = '{spare_rows: 1, spare_cols: 1, row_bits: 1, io_bits: 1, default: '0};
+    id     = LAST;
+    for (int unsigned step = 0; step < NUM_COLLARS && id != NUM_COLLARS; step++) begin
+      desc = desc_of(COLLAR_W'(id));
+      if (desc.img_len != '0) begin
+        if (desc.spare_rows > widest.spare_rows) widest.spare_rows = desc.spare_rows;
+        if (desc.spare_cols > widest.spare_cols) widest.spare_cols = desc.spare_cols;
+        if (desc.row_bits > widest.row_bits) widest.row_bits = desc.row_bits;
+        if (desc.io_bits > widest.io_bits) widest.io_bits = desc.io_bits;
+      end
+      id = chain_prev(id);
+    end
+    return widest;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Buffered words keep only the spares and address bits that some collar of
+  // the chain streams.
+  localparam desc_t WIDEST = widest_image();
+  localparam int unsigned ROWS_MAX = int'(WIDEST.spare_rows);
+  localparam int unsigned COLS_MAX = int'(WIDEST.spare_cols);
+  localparam int unsigned ROW_BITS_MAX = int'(WIDEST.row_bits);
+  localparam int unsigned IO_BITS_MAX = int'(WIDEST.io_bits);
+  localparam int unsigned ADDR_BITS_MAX = (ROW_BITS_MAX > IO_BITS_MAX) ? ROW_BITS_MAX : IO_BITS_MAX;
+
+  // a kept field must come from the word and fit the bit counter
+  if (ADDR_BITS_MAX > ROW_W || ADDR_BITS_MAX + 1 > STREAM_W) begin : g_bad_field
+    $error("hmb_rdist_chain: a kept field of %0d bits does not fit", ADDR_BITS_MAX + 1);
   end
+
+  // ===========================================================================
+  // Kept image
+  // ===========================================================================
+  typedef struct packed {
+    logic [ROW_BITS_MAX-1:0] addr;
+    logic                    valid;
+  } row_spare_t;
+
+  typedef struct packed {
+    logic [IO_BITS_MAX-1:0] addr;
+    logic                   valid;
+  } col_spare_t;
+
+  typedef struct packed {
+    col_spare_t [COLS_MAX-1:0] col;
+    row_spare_t [ROWS_MAX-1:0] row;
+  } image_t;
+
+  // The fused and fresh flags and the high address bits are left behind.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic image_t image_of(input rrf_word_t rrf_word);
+    image_t image;
+    for (int spare = 0; spare < ROWS_MAX; spare++) begin
+      image.row[spare].addr  = rrf_word.row[spare].addr[ROW_BITS_MAX-1:0];
+      image.row[spare].valid = rrf_word.row[spare].valid;
+    end
+    for (int spare = 0; spare < COLS_MAX; spare++) begin
+      image.col[spare].addr  = rrf_word.col[spare].addr[IO_BITS_MAX-1:0];
+      image.col[spare].valid = rrf_word.col[spare].valid;
+    end
+    return image;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Load state
@@ -106,14 +172,14 @@ module hmb_rdist_chain
   // The collar ID is written when the read is taken and the word when it
   // returns. Reads return in order and at most two are in the buffer or in
   // flight, so the three pointers never pass each other.
-  logic      [BUF_DEPTH-1:0][COLLAR_W-1:0] entry_id;
-  rrf_word_t [BUF_DEPTH-1:0]               entry_word;
-  logic                                    take_ptr;
-  logic                                    write_ptr;
-  logic                                    read_ptr;
-  logic                                    buffer_pop;
-  logic      [ COLLAR_W-1:0]               buffer_id;
-  rrf_word_t                               buffer_word;
+  logic   [BUF_DEPTH-1:0][COLLAR_W-1:0] entry_id;
+  image_t [BUF_DEPTH-1:0]               entry_word;
+  logic                                 take_ptr;
+  logic                                 write_ptr;
+  logic                                 read_ptr;
+  logic                                 buffer_pop;
+  logic   [ COLLAR_W-1:0]               buffer_id;
+  image_t                               buffer_word;
 
   assign buffer_id   = entry_id[read_ptr];
   assign buffer_word = entry_word[read_ptr];
@@ -142,40 +208,40 @@ module hmb_rdist_chain
       entry_id[take_ptr] <= walk_id;
     end
     if (word_valid) begin
-      entry_word[write_ptr] <= word;
+      entry_word[write_ptr] <= image_of(word);
     end
   end
 
   // ===========================================================================
   // Image walker
   // ===========================================================================
-  logic                        image_valid;
-  rrf_word_t                   image_word;
-  logic      [SPARE_CNT_W-1:0] image_rows;
-  logic      [SPARE_CNT_W-1:0] image_cols;
-  logic      [            3:0] image_row_bits;
-  logic      [            3:0] image_io_bits;
-  logic                        field_col;
-  logic      [    SPARE_W-1:0] field_index;
-  logic      [    FIELD_W-1:0] bit_pos;
-  logic                        field_valid;
-  logic      [      ROW_W-1:0] field_addr;
-  logic      [            3:0] field_width;
-  logic      [   STREAM_W-1:0] field_stream;
-  logic                        field_last_bit;
-  logic                        field_next_row;
-  logic                        field_next_col;
-  logic                        image_step;
-  logic                        image_end;
-  logic      [SPARE_CNT_W-1:0] head_rows;
-  logic      [SPARE_CNT_W-1:0] head_cols;
-  logic      [            3:0] head_row_bits;
-  logic      [            3:0] head_io_bits;
+  logic                       image_valid;
+  image_t                     image_word;
+  logic   [  SPARE_CNT_W-1:0] image_rows;
+  logic   [  SPARE_CNT_W-1:0] image_cols;
+  logic   [              3:0] image_row_bits;
+  logic   [              3:0] image_io_bits;
+  logic                       field_col;
+  logic   [      SPARE_W-1:0] field_index;
+  logic   [      FIELD_W-1:0] bit_pos;
+  logic                       field_valid;
+  logic   [ADDR_BITS_MAX-1:0] field_addr;
+  logic   [              3:0] field_width;
+  logic   [     STREAM_W-1:0] field_stream;
+  logic                       field_last_bit;
+  logic                       field_next_row;
+  logic                       field_next_col;
+  logic                       image_step;
+  logic                       image_end;
+  logic   [  SPARE_CNT_W-1:0] head_rows;
+  logic   [  SPARE_CNT_W-1:0] head_cols;
+  logic   [              3:0] head_row_bits;
+  logic   [              3:0] head_io_bits;
 
   assign field_valid = field_col ? image_word.col[field_index].valid
                                  : image_word.row[field_index].valid;
-  assign field_addr = field_col ? image_word.col[field_index].addr
-                                : image_word.row[field_index].addr;
+  assign field_addr = field_col ? ADDR_BITS_MAX'(image_word.col[field_index].addr)
+                                : ADDR_BITS_MAX'(image_word.row[field_index].addr);
   assign field_width = field_col ? image_io_bits : image_row_bits;
   assign field_last_bit = (bit_pos == field_width);
   assign field_stream = STREAM_W'({field_addr, field_valid});
