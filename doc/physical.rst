@@ -374,6 +374,71 @@ The worst path in both runs is the combinational store readback from
 ``uc_elem`` to ``uc_rdata``, which the change does not touch. The worst
 register-to-register path is the walker step of a slot context.
 
+4.2 Distribution area
+---------------------
+
+The repair distribution (``rdist``) reads one repair register file word per
+collar and shifts the collar's image into its repair chain. Each of the four
+chain streamers holds up to three words, two in its read buffer and one being
+shifted, so that a chain does not wait for the file between images. The word
+registers made up about two thirds of the unit's flops and the four CRC-32
+registers of each chain most of the rest. Flops were 49% of the area, and
+most other cells were the enables and multiplexers in front of them.
+
+Two cuts were made, and neither changes the load timing or the chain check:
+
+* A buffered word keeps only the spares and address bits that some collar of
+  its chain streams, up to the largest spare counts, ``row_bits`` and
+  ``io_bits`` of the collars that the chain walks. Synthesis had already
+  dropped the fused and fresh flags, but it cannot drop the address bits
+  above ``row_bits`` and ``io_bits``, because the descriptor gives those
+  widths at run time. A word shrinks from 120 bits to between 52 and 60 bits
+  in the pnr build and to between 60 and 76 bits in the full build.
+* The CRC of the shifted image stays in its register after a load, and the
+  next load takes the expected CRC from there. The copy that held it between
+  loads, 32 flops per chain, is removed.
+
+The buffer depth is kept, because a shallower buffer could stall a chain
+after a short image and lengthen the load. The unit figures before and after
+the cuts are listed below, from ``make synth-unit SYNTH_UNIT=rdist`` with
+``SYNTH_BUILD=pnr`` and ``SYNTH_BUILD=full``.
+
+.. list-table:: Repair distribution synthesis (``make synth-unit SYNTH_UNIT=rdist``)
+   :header-rows: 1
+
+   * - Build
+     - Cells
+     - Flops
+     - Area
+     - Worst setup slack, slow corner
+   * - pnr, before
+     - 11,661
+     - 2,213
+     - 1,649 um2
+     - +1,057 ps
+   * - pnr, after
+     - 7,304
+     - 1,317
+     - 1,029 um2
+     - +1,095 ps
+   * - full, before
+     - 11,664
+     - 2,218
+     - 1,642 um2
+     - +1,070 ps
+   * - full, after
+     - 8,249
+     - 1,490
+     - 1,155 um2
+     - +1,057 ps
+
+The area dropped by 38% in the pnr build and by 30% in the full build. The
+worst path of every run starts at ``fuse_sensed`` and passes the load start
+to a chain register, eight to ten cells deep. Its logic is unchanged by the
+cuts, and the full build lost 13 ps on it in the buffer tree of the start
+signal. The power-on load of the load build took 4,653 cycles in
+``test_power_on_load`` before and after.
+
 5. Gate-Level Test
 ==================
 
