@@ -293,22 +293,17 @@ collars were mapped as 15 modules, one for each memory geometry.
    * - Figure
      - Value
    * - Cells, flops, macros
-     - 184,975, 22,710, 8
+     - 166,951, 21,149, 8
    * - Area
-     - 25,980 um2
+     - 23,986 um2
    * - Worst setup slack, slow corner, before placement
-     - +498 ps, no failing endpoint
+     - +480 ps, no failing endpoint
    * - Worst paths
-     - ``func_wdata[164]`` to ``mem_wdata[214]`` through a collar (+498 ps, 8 cells deep), and the APB address register to the microcode operation flags of slot 0 (+512 ps, 34 cells deep)
+     - The APB address register to the microcode operation flags of slot 0 (+480 ps, 35 cells deep)
    * - Netlist step
-     - 4,040 s, 0.77 GB peak
+     - 534 s, 0.69 GB peak
    * - Timing step, unit step
-     - 184 s and 105 s, 1.06 GB and 1.64 GB peak
-
-The previous run missed the clock by 467 ps on three paths from
-``out_valid_q`` of the slot 0 address generator, which cleared the 34 fail
-bits of the output register behind it. The bits are now cleared by the
-accept term ahead of their register, and that path keeps +887 ps.
+     - 34 s and 18 s, 1.01 GB and 1.49 GB peak
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
@@ -522,11 +517,8 @@ control output must be known from the first cycle after reset.
 ``dv/gls/README.rst`` describes the test in full.
 
 On the netlist of the ``make synth-pnr`` run above, ``make gls`` passed.
-Power-on ended 268 cycles after reset, as on the RTL, and the test ran 1,674
-cycles with every checked output known in the 1,664 cycles after reset. The
-previous netlist had stopped in cycle 1,475 on an X in CNT_REPAIR, with the
-unreset memory index of the scheduler's abort walker in its fan-in, which is
-now reset. ``make gls-generic`` runs the same test on a flat netlist of
+Power-on ended 268 cycles after reset, and the test ran 1,676 cycles with
+every checked output known in the 1,664 cycles after reset. ``make gls-generic`` runs the same test on a flat netlist of
 Yosys gates in about 15 minutes, so that an X source can be found without the
 flow's synthesis.
 

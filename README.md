@@ -189,38 +189,53 @@ with other builds and layout runs.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 184,975 |
-| Flops | 22,710 |
+| Cells | 166,951 |
+| Flops | 21,149 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 25,980 um2 |
-| Worst setup slack | +498 ps, no failing endpoint |
-| Worst paths | `func_wdata[164]` to `mem_wdata[214]` through a collar, 8 cells deep, and the APB address register to the microcode operation flags of slot 0, 34 cells deep (+512 ps) |
-| Run time, peak memory | 4,445 s in all (netlist 4,040 s at 0.77 GB, timing 184 s at 1.06 GB, units 105 s at 1.64 GB) |
+| Area | 23,986 um2 |
+| Worst setup slack | +480 ps, no failing endpoint |
+| Worst paths | the APB address register to the microcode operation flags of slot 0, 35 cells deep |
+| Run time, peak memory | 586 s in all (netlist 534 s at 0.69 GB, timing 34 s at 1.01 GB, units 18 s at 1.49 GB) |
 
-The cells and flops of each unit in that run are given below.
+The sequencer's walker tables, the collar and the distribution were audited
+against the flow's per-unit report and cut where neither function nor timing
+needed the logic (`doc/physical.rst`, sections 4.1 to 4.3). The step tables
+of the sequencer looked up the loop target, successor, class and loop count
+of every branch destination through 32 full 16-way multiplexers, and now take
+them from a scan chain over the element positions. The collar carried the
+whole test word, the row spare and the spare IO lanes through its command and
+port registers, and now carries the two polarities of the even and odd IOs
+and forms the word and the spare lanes after the port register. The
+distribution kept a stored CRC beside the image CRC and buffered whole file
+words, and now keeps the image CRC and only the spare and address bits that
+each chain streams. The repair register file words moved to macros in the
+previous release. The cells, flops and area of each unit before (the
+previous release's RTL) and after (this release's RTL) are given below, both
+from `make synth-pnr`.
 
-| Unit | Cells | Flops | Area (um2) | Worst register path slack |
-|---|---|---|---|---|
-| collars | 21,695 | 2,664 | 2,820 | +1,402 ps |
-| test bus | 5,710 | 3,080 | 1,399 | +1,598 ps |
-| scheduler | 6,675 | 958 | 866 | +941 ps |
-| sequencer, generators | 38,108 | 2,740 | 4,696 | +887 ps |
-| RA1 slice 0 | 29,100 | 2,888 | 3,800 | +759 ps |
-| RA1 slice 1 | 29,221 | 2,888 | 3,802 | +819 ps |
-| RA2 | 29,775 | 3,251 | 4,122 | +1,087 ps |
-| repair register file | 1,627 | 255 | 467 | +1,032 ps |
-| distribution | 11,460 | 2,212 | 1,626 | +1,013 ps |
-| access | 4,531 | 571 | 583 | +512 ps |
-| fuse | 6,122 | 1,153 | 882 | +1,083 ps |
-| fail log | 500 | 50 | 886 | +1,405 ps |
-| top level | 451 | 0 | 33 | |
+| Unit | Cells before | Cells after | Flops before | Flops after | Area before (um2) | Area after (um2) | Worst register path slack after |
+|---|---|---|---|---|---|---|---|
+| collars | 21,695 | 20,909 | 2,664 | 2,201 | 2,820 | 2,625 | +1,444 ps |
+| test bus | 5,710 | 5,467 | 3,080 | 2,900 | 1,399 | 1,324 | +1,579 ps |
+| scheduler | 6,675 | 6,539 | 958 | 958 | 866 | 852 | +914 ps |
+| sequencer, generators | 38,108 | 25,931 | 2,740 | 2,718 | 4,696 | 3,631 | +887 ps |
+| RA1 slice 0 | 29,100 | 28,770 | 2,888 | 2,888 | 3,800 | 3,769 | +829 ps |
+| RA1 slice 1 | 29,221 | 29,221 | 2,888 | 2,888 | 3,802 | 3,802 | +819 ps |
+| RA2 | 29,775 | 29,775 | 3,251 | 3,251 | 4,122 | 4,122 | +1,087 ps |
+| repair register file | 1,627 | 1,624 | 255 | 255 | 467 | 470 | +992 ps |
+| distribution | 11,460 | 7,111 | 2,212 | 1,316 | 1,626 | 1,007 | +974 ps |
+| access | 4,531 | 4,531 | 571 | 571 | 583 | 583 | +480 ps |
+| fuse | 6,122 | 6,122 | 1,153 | 1,153 | 882 | 882 | +1,086 ps |
+| fail log | 500 | 500 | 50 | 50 | 886 | 886 | +1,405 ps |
+| top level | 451 | 451 | 0 | 0 | 33 | 33 | |
+| sum | 184,975 | 166,951 | 22,710 | 21,149 | 25,980 | 23,986 | |
 
-The previous release missed 2.083 ns by 467 ps on three paths from the
-valid flag of the slot 0 address generator, which also cleared the 34 fail
-bits of its output register. The fail bits are now cleared by the accept
-term ahead of their register, so the flag drives only the valid bit, and
-that path keeps +887 ps.
+The RTL of the test bus, the scheduler and RA1 slice 0 is the same in both
+runs, and their figures moved with synthesis alone. The cause of the test
+bus's 180 fewer flops was not traced. The netlist step took 534 s in this
+run and 4,040 s in the previous one, which shared the machine with more
+jobs. The cause of that difference was not traced either.
 
 ### Full build
 
@@ -321,12 +336,13 @@ issues).
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. It passed: power-on ended after 268 cycles as in the RTL, and
-the test ran 1,674 cycles (reset, fuse sense and load, a March C with a
-stuck-at fault and a repair on two collars of different distances and read
-latencies, with the RTL test's checks), with every checked output known in
-1,664 of them. `make gls-generic` passed the same test on a flat netlist of
-Yosys gates. The X trace of `make gls-xcheck`, which plants an X on `pready`
+starting at X. On this release's netlist it passed in 72 s: power-on ended
+268 cycles after reset, and the test ran 1,676 cycles (reset, fuse sense and
+load, a March C with a stuck-at fault and a repair on two collars of
+different distances and read latencies, with the RTL test's checks), with
+every checked output known in 1,664 of them. `make gls-generic` passed the
+same test on a flat netlist of Yosys gates in the previous release and was
+not run again. The X trace of `make gls-xcheck`, which plants an X on `pready`
 and follows it back to its flops, stops at a submodule pin of the
 hierarchical netlist and does not run on it.
 
