@@ -239,55 +239,70 @@ jobs. The cause of that difference was not traced either.
 
 ### Full build
 
-The full build (256 collars, 8 slots) is too large for one flat run, so its
-units are synthesized and timed one at a time by
+`make synth-full` (the full half of `make synth`) synthesized the full build
+(256 collars, 8 slots) whole on the RTL at the start of this release's area
+work, that is before the sequencer, collar and distribution cuts above. Its
+netlist step took 5,436 s at 4.34 GB peak. Its timing step, a static timing
+run over the whole netlist, had not finished after more than 80 minutes when
+this release closed, so the full build has no whole-build slack figure. The
+unit step, run by hand on the same netlist with the recipe's command, took
+109 s at 8.57 GB and gave the figures below.
+
+| Figure | full build (256 collars, 8 slots) |
+|---|---|
+| Cells | 1,612,559 |
+| Flops | 241,002 |
+| Macros | 15 |
+| Area | 230,145 um2 |
+
+| Unit | Cells | Flops | Area (um2) |
+|---|---|---|---|
+| collars | 752,136 | 59,859 | 90,185 |
+| test bus | 328,119 | 133,604 | 71,397 |
+| scheduler | 72,371 | 6,163 | 8,578 |
+| sequencer, generators | 71,083 | 6,848 | 10,292 |
+| RA1 slices 0 to 7, each | 31,764 to 32,951 | 3,149 | 4,147 to 4,209 |
+| RA2 | 35,467 | 3,388 | 4,790 |
+| repair register file | 8,747 | 1,703 | 2,705 |
+| distribution | 11,455 | 2,218 | 1,630 |
+| access | 6,958 | 819 | 896 |
+| fuse | 6,009 | 1,155 | 875 |
+| fail log | 514 | 53 | 888 |
+| top level | 60,674 | 0 | 4,423 |
+
+The units whose logic grows with the collar and slot counts were also
+synthesized and timed one at a time by
 `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full`. The target takes the
 unit's layout wrapper and the configuration of `make pnr` (`syn/pnr/`), with
 the file list of the chosen build in place of the pnr list, and times the
 netlist with `syn/timing.tcl` as above. Every wrapper port carries the 625 ps
 port delay of the SDC, so a path from an input port to an output port has
-833 ps. The figures below were given by that target for the five units
-whose logic grows with the collar and slot counts, with two cores each on a
-machine shared with other builds.
+833 ps. The sequencer and distribution rows come from this release's RTL,
+the others from the previous release's RTL, which is the same for those
+units.
 
 | Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack | Worst register path slack | Run time, synthesis and timing |
 |---|---|---|---|---|---|---|---|
 | scheduler | 77,401 | 7,021 | 0 | 9,222 | +363 ps | +786 ps | 1,097 s, 90 s |
 | test bus | 462,130 | 140,272 | 0 | 88,997 | +1,127 ps | +1,419 ps | 1,693 s, 4,951 s |
+| sequencer, generators | 59,944 | 7,002 | 8 | 9,377 | +459 ps | +993 ps | 138 s, 18 s |
 | repair register file | 9,269 | 1,705 | 4 | 2,754 | +568 ps | +1,558 ps | 64 s, 19 s |
-| distribution | 11,664 | 2,218 | 0 | 1,642 | +1,070 ps | +1,422 ps | 139 s, 22 s |
+| distribution | 8,249 | 1,490 | 0 | 1,155 | +1,057 ps | +1,450 ps | not kept |
 | fuse | 6,123 | 1,155 | 0 | 883 | +874 ps | +1,397 ps | 81 s, 17 s |
 
-No endpoint of the five units fails at 2.083 ns. The worst path and the
-worst register-to-register path of each unit are given below, with their
-depth in cells.
+No endpoint of these six units fails at 2.083 ns. The worst path of the
+sequencer is the microcode store readback from `uc_elem` to `uc_rdata`, 9
+cells deep. The budget stage of the first-batch pick, which adds the weights
+of up to eight candidates and compares each running sum with BUDGET in one
+cycle, is the worst register path of the scheduler and keeps 786 ps of slack,
+so it stays a single stage. Most of the test bus flops hold the fail words
+that return on the eight slot lanes through the branch, merge and hop stages
+of the 16 leaves. The timing step of the test bus took 82 minutes, most of it
+in the arrival search from the wrapper's 41,186 input ports.
 
-| Unit | Worst path | Worst register-to-register path |
-|---|---|---|
-| scheduler | `run_cmd[0]` to `weight_used` of the slot table, 24 | `cand_desc_q` to `batch_mask` in the budget stage of the first-batch pick, 24 |
-| test bus | `hop_fail` of a collar to `merge_data_q` of its leaf, 7 | `branch_cmd_ctrl` of a leaf branch stage to `follow_q`, 12 |
-| repair register file | `addr[7]` to `gnt[0]`, 6 | `access_addr` to the spare use table, 9 |
-| distribution | `fuse_sensed` to `stored_crc` of chain 3, 9 | `field_index` to `image_crc` of chain 1, 13 |
-| fuse | `efuse_rdata[7]` to `zero_count` of the sense, 13 | `record` to `bits_left` of the programmer, 13 |
-
-The budget stage of the first-batch pick, which adds the weights of up to
-eight candidates and compares each running sum with BUDGET in one cycle,
-is the worst register path of the scheduler and keeps 786 ps of slack, so
-it stays a single stage. Most of the test bus flops hold the fail words that
-return on the eight slot lanes through the branch, merge and hop stages of
-the 16 leaves (122,832 of the 140,272). The timing step of the test bus
-took 82 minutes, most of it in the arrival search from the wrapper's 41,186
-input ports, most of them the hop ports of the 256 collars.
-
-The scheduler and repair register file rows come from a second run after
-the spare use table (`spare_use`) was brought out as a port of both layout
-wrappers, which had left it out, so that the table and the spare count lookup
-of the first-batch pick are in those figures. The other three units were run
-once.
-
-The collars, the sequencer with its generators, the RA1 slices, RA2, the
-fail log, the access unit and the top-level glue of the full build have not
-been synthesized, and `make synth-full` has not completed.
+The collars, the RA1 slices, RA2, the fail log, the access unit and the
+top-level glue of the full build have no timing figure, because the
+whole-build timing step did not finish.
 
 ## Place and Route
 
@@ -309,28 +324,25 @@ because all 16 under one wrapper needed a die at 10% utilization for their
 Once the clock tree exists, a unit's input delays are taken from the
 earliest clock arrival at its registers (`doc/physical.rst`, section 3.3),
 because in the chip every unit input is launched by a register on the same
-clock tree. The test bus was laid out with that reference. The other units
-below were laid out before it, with their inputs launched at the ideal clock
-edge, which makes input hold harder and input setup easier by the clock
-latency (up to about 270 ps at the slow corner on the test bus), and they
-have not been laid out again. The fail log and the access unit ran on the
-previous release's RTL. The other units ran on this release's RTL before its
-last two fixes, the fail bit clear of the address generator and the ENABLE
-change flag of the first-batch pick, which is part of the scheduler unit.
+clock tree. Every unit below ran with that reference. The test bus ran in
+the previous release on RTL that this release has not changed. The other
+units ran on this release's RTL, the sequencer, the distribution and the
+collars after their area cuts.
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|
-| fail log | 2,869, 0 | 0 | +964 ps, 0 | +3.1 ps, 0 | 46.6% | 2,487 | 0:37:30, 2.1 GB |
-| repair register file | 4,725, 0 | 0 | +421 ps, 0 | +12.0 ps, 0 | 50.3% | 3,910 | 0:14:44, 2.4 GB |
-| access | 5,942, 0 | 0 | +221 ps, 0 | +20.3 ps, 0 | 22.7% | 5,399 | 1:27:02, 3.1 GB |
-| test bus | 19,623, 0 | 0 | +775 ps, 0 | +18.6 ps, 0 | 45.1% | 17,849 | 1:54:34, 8.2 GB |
-| fuse | 6,606, 0 | 0 | +711 ps, 0 | +28.3 ps, 0 | 43.3% | 6,553 | 1:02:24, 3.6 GB |
-| scheduler | 8,600, 0 | 0 | +359 ps, 0 | +21.0 ps, 0 | 43.2% | 8,442 | 0:54:05, 3.2 GB |
-| distribution | 11,758, 0 | 0 | +919 ps, 0 | +36.2 ps, 0 | 42.2% | 11,870 | 1:37:44, 4.4 GB |
+@@TABLE@@
 
-The collars, RA2 and the two RA1 slices have not been taken to the end, and
-the sequencer with its generators has not been laid out (see the known
-issues).
+The sequencer with its generators reached the end of the flow with every
+net routed and no DRC violation, but missed both checks. Its worst setup
+path (-58.4 ps) is the microcode store readback from the `uc_elem` input to
+the `uc_rdata` output, a path that crosses the unit from port to port. With
+the input delay taken from the clock tree it has 2.083 ns less both port
+delays and the 226 ps clock latency of its launching register, about 607 ps,
+and a 244 ps buffer on the `uc_elem` fan-out takes most of it. Its worst hold
+path (-9.6 ps) is the write address of a tag history macro, whose clock pin
+sits behind five delay buffers of the clock tree. RA1 slice 0, RA1 slice 1
+and RA2 have not been taken to the end (see the known issues).
 
 ## Gate-Level Test
 
