@@ -1140,8 +1140,10 @@ carries its original fault on the line that now does the same job, and the
 removed ids are not used again. Draws limited to the lines changed since an
 earlier draw (``--since``) added M40 to M45 on the fuse record check and the
 RRF_CMD refusal, M46 on the TAP acknowledge, M47 to M50 on the RAM wrappers'
-macro mapping and M56 to M63 on the unit lines changed after that. The table
-holds 58 rows.
+macro mapping, M56 to M63 on the unit lines changed after that, M64 to M67 on
+the rewritten walker step tables of the sequencer, and M68 to M71 on the
+collar and the chain streamer after their area changes. The table holds 66
+rows.
 
 The catching test of a row is the smallest test known to kill it, on a unit
 bench where the unit has one, because a unit bench builds in a fraction of

@@ -5,6 +5,8 @@
 import collections
 import pathlib
 import random
+import re
+import subprocess
 import sys
 
 import cocotb
@@ -1435,3 +1437,38 @@ def test_rrf_ram_macros():
 def test_rrf_sense_latency(latency):
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1", "+EFUSE_SENSE_LAT=%d" % latency]
     _run("unit_rrf", 2, ["sense_latency"], "sense_latency_%d" % latency, plusargs)
+
+
+# =============================================================================
+# Chain field limit
+# =============================================================================
+# A collar of more than 16,384 rows needs one row address bit more than an RRF
+# spare holds. The streamer of its chain must stop the elaboration, because it
+# would otherwise stream the address cut to its low bits.
+def _lint_chain(folder, table, chain):
+    package = folder / "hmb_build_pkg.sv"
+    package.write_text(table)
+    result = subprocess.run(
+        ["verilator", "--lint-only", "--top-module", "hmb_rdist_chain", "-GCHAIN=%d" % chain,
+         str(ROOT / "rtl" / "pkg" / "hmb_pkg.sv"), str(package),
+         str(ROOT / "rtl" / "rdist" / "hmb_rdist_chain.sv")],
+        capture_output=True, text=True)
+    return result.returncode, result.stdout + result.stderr
+
+
+def test_rdist_wide_field(tmp_path):
+    collar, rows = 7, 20000
+    row_bits = (rows - 1).bit_length()
+    chain = DESCS[collar].chain
+    table = (ROOT / "rtl" / "build" / "test" / "hmb_build_pkg.sv").read_text()
+    line = re.search(r"^\s*8'd%d\s*: d = .*$" % collar, table, re.MULTILINE).group(0)
+    wide = re.sub(r"rows: 15'd\d+", "rows: 15'd%d" % rows, line)
+    wide = re.sub(r"row_bits: 4'd\d+", "row_bits: 4'd%d" % row_bits, wide)
+    assert "rows: 15'd%d" % rows in wide and "row_bits: 4'd%d" % row_bits in wide, wide
+
+    status, output = _lint_chain(tmp_path, table, chain)
+    assert status == 0 and "does not fit" not in output, output
+
+    status, output = _lint_chain(tmp_path, table.replace(line, wide), chain)
+    message = "a kept field of %d bits does not fit" % (row_bits + 1)
+    assert status != 0 and message in output, output
