@@ -69,12 +69,12 @@ The findings and their status are listed in the table below.
      - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
      - Medium
      - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
-     - ``make synth-pnr``: the worst register-to-register paths of the two RA1 slices have +759 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. The RA1 slices of the full build have not been synthesized.
+     - ``make synth-pnr``: the worst register-to-register paths of the two RA1 slices have +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. ``make synth-full`` synthesized the eight RA1 slices of the full build (31,764 to 32,951 cells and 3,149 flops each), but its timing step did not finish, so they have no slack figure.
    * - R-10
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - ``make synth-pnr``: 3,080 test bus flops. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 140,272 test bus flops in the full build, 122,832 of them fail-word registers of the branch, merge, hop and root stages, and no failing path (+1,127 ps).
+     - ``make synth-pnr``: 2,900 test bus flops. ``make synth-full``: 133,604 test bus flops in the whole full build. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 140,272 test bus flops with the unit alone, 122,832 of them fail-word registers of the branch, merge, hop and root stages, and no failing path (+1,127 ps).
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
