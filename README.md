@@ -364,15 +364,22 @@ Each line gives an open item and its reason. A failing test case would be
 listed in `dv/tests/known_issues.py`, run in every `make test` and reported
 there as an expected failure. No case is listed in this release.
 
-- The full build has not been synthesized whole. `make synth-full` was started once more in this release and stopped after 64 minutes, still reading the design (3.4 GB), when the machine's free memory fell to 2 GB beside the layout runs and the regression. `make synth-unit` gives figures for the scheduler, the test bus, the repair register file, the distribution and the fuse controller of the full build, all with positive slack (see Full build above). The collars, the sequencer with its generators, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have no figures.
-- The area audit of the sequencer with its generators, the distribution and the collars has not been done beyond the macro mapping.
-- `make pnr` has not taken every unit to the end. The collars (second run at 10% utilization, the first having stopped at pin placement) reached detailed routing, where the router was killed at 14 GB when the machine ran out of memory. After global routing, 35 `mem_req` outputs of that run missed setup by up to 19 ps, with no hold violation. RA2 (second run at 30%, the first at 40% having ended global routing with congestion) and RA1 slice 1 (first run) had no setup or hold violation after global routing. RA2 was stopped in detailed routing, and the router of RA1 slice 1 was killed there at 11.5 GB when the machine ran out of memory. RA1 slice 0 (second run, on the previous release's RTL) reached detailed routing with no violation after global routing and was stopped there. The sequencer with its generators (38,108 cells) has not been laid out. The units laid out with their inputs at the ideal clock edge have not been laid out again with the input clock reference, and no unit has been laid out again after the last two RTL fixes.
+- The full build's whole-build timing step (`make synth-full`) had not finished after more than 80 minutes when this release closed, on a netlist of 1.6 million cells, so the full build has no whole-build slack figure. `make synth-unit` gives positive slack for the scheduler, the test bus, the sequencer with its generators, the repair register file, the distribution and the fuse controller of the full build. The collars, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have not been timed. The full build was synthesized on the RTL before this release's area cuts.
+- `make pnr` has not taken every unit through without a miss, after two attempts at each of the units below.
+  - The sequencer with its generators (second attempt, the first stopped in global placement) is routed with no DRC violation but misses setup by 58.4 ps (TNS -385.6 ps) on the port-to-port microcode store readback from `uc_elem` to `uc_rdata`, and hold by 9.6 ps (TNS -59.1 ps) on the write address of a tag history macro.
+  - RA1 slice 1 had no setup or hold violation after global routing in both attempts. Its router was killed when the machine ran out of memory, at 11.5 GB in the first attempt and at 9.3 GB in the second, 70% through the first pass with 7,670 violations open.
+  - RA1 slice 0 (second attempt, on the previous release's RTL) reached detailed routing with no violation after global routing and was stopped there.
+  - RA2 ended global routing with congestion at 40% utilization. At 30% it was clean after global routing and was stopped in detailed routing at 12.8 GB, 30% through the first pass with 4,290 violations open.
+- RA1 and RA2 were not audited for area. At about 29,000 to 30,000 cells each in the pnr build they are the largest units after the collars and the sequencer, and they are the units whose routing did not fit the machine.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
-- Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted, which the scheduler never does (`dv/mutants/results.rst` section 5.2), is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too.
+- Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker now asserts (`a_start_apart_from_end`) and the fail log proof assumes.
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI. It ran on this release's RTL with two jobs on a shared machine: 5 passed in 1,038 s, model build included.
 - The random regression does not draw the 16K-word collar, caps plans at 9,000 operations and DIAG at four memories, uses at most 7 of the 16 microcode elements, never sends DIAG, RESUME, register reads, RRF writes or microcode loads over the TAP, never accesses over APB and the TAP at once, and has no `trst_n` or `clk` reset during a pending transfer, no stuck fuse bits and no functional-port traffic while a command runs.
-- Every top-level test starts with the eFuse model's preload inputs at random values, and a preload write at time 0 can change a fuse record before the testbench drives them. The random regression clears such a write with a second reset. The other tests do not clear it, and have passed on their fixed initial-state seeds.
 - After an ABORT that drops spares, the random regression compares only the first march when the spare order differs (verification plan, section 4.8).
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
+- No test runs a pause longer than 4,099 cycles (bits 13 to 31 of the pause count are checked by read-back only), sets the order or background fields of a pause element, or runs a memory of one row, one word or fewer than eight IOs, because no simulated build has one.
+- Verilator reports an elaboration `$error` as a warning in the bench builds, which compile with `-Wno-fatal`, so an elaboration guard of the RTL stops only `make lint` and synthesis. `test_rdist_wide_field` checks the distribution's guard through a lint run.
+- No mutant rows have been drawn on the previous release's changes to `hmb_agen.sv` and `hmb_sched_pick.sv`.
+- Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area. Changing it has not been tried.
