@@ -5,7 +5,7 @@ Physical Design
 1. Design
 =========
 
-The pnr build (16 collars, two slots) synthesizes to about 184,000 cells.
+The pnr build (16 collars, two slots) synthesizes to about 167,000 cells.
 The requirements take a design past 40,000 cells through layout at reduced
 sizes or unit by unit, and the pnr build is laid out unit by unit. Routed
 flat, the build would need far more memory than a shared 24 GB machine holds

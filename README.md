@@ -143,30 +143,33 @@ this release.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone with an empty HOME
-on an 8-core machine, which also ran three layout runs at the lowest
-priority.
+on an 8-core machine, which also ran a synthesis timing step and two small
+layout runs at a lower priority.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 513 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 543 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 81 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests and model tests | 247 pass, no known failure, 1,413 s | `make test` |
-| Line and branch coverage from the regression's own models | 99.4% of lines, 98.5% of branch arms merged per source line; 80.4% of branch arms summed per module version and model (`build/coverage/versions.txt`); every cover point bin hit | `make coverage` |
-| Mutants, the whole table | 58 rows: 49 killed, 8 proved equivalent by eqy, 1 waived, none open, 1,171 s | `make mutants` |
-| CI wall time, all six targets in parallel | 1,495 s (CPU time 8,359 s) | `bash .ci/run` |
-| CI wall time on two CPUs (`taskset -c 0,1`), a second clean clone with the same RTL, tests and scripts (later layout scripts and documents only), beside other runs | 4,659 s (CPU time 9,189 s): lint 538 s, elab 697 s and formal 53 s in series, test 4,598 s, coverage 41 s, mutants 3,491 s, 254 passed | `bash .ci/run` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 343 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 193 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 61 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests and model tests | 268 pass, no known failure, 1,065 s | `make test` |
+| Line and branch coverage from the regression's own models | 98.9% of lines, 97.9% of branch arms merged per source line in the CI run; 99.4% and 98.5% from the same run data after the distribution's elaboration-time width function was excluded (below); 80.4% of branch arms summed per module version and model (`build/coverage/versions.txt`); every cover point bin hit | `make coverage` |
+| Mutants, the whole table | 66 rows: 56 killed, 9 proved equivalent by eqy, 1 waived, none open, 818 s | `make mutants` |
+| CI wall time, all six targets in parallel | 1,126 s (CPU time 6,520 s), 275 passed | `bash .ci/run` |
 
-The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 58
+The CI run's coverage counted the lines of `widest_image` in the chain
+streamer of the distribution, a function that only sets a localparam and so
+never runs in simulation. Its exclusion, with that reason, was added to
+`dv/coverage/exclusions.txt` after the run, and `make coverage` on the run's
+data then gave the second figures above. The two-CPU time of the previous
+release (4,659 s, `taskset -c 0,1`) was not measured again.
+
+The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 66
 rows, each run by `make mutants` from one mutated copy in which every row sits
 behind a runtime selector, so that each test model is built once. In the CI
-run above it killed 49 rows, proved 8 equivalent with eqy and left M35 as the
-only waived row, with no row open or without a verdict. A run of the whole
-table outside CI, with three jobs on a shared machine, gave the same verdicts
-in 1,361 s of wall time and 2,678 s of CPU time. Rows M51 to M55 restore the
-five rows that had left the table when their lines moved, each with its
-original fault on the line that now does that job, and M56 to M63 were drawn
-on the RTL changed since the previous draw.
+run above it killed 56 rows, proved 9 equivalent with eqy and left M35 as the
+only waived row, with no row open or without a verdict. Rows M64 to M71 were
+drawn on the lines that this release's area work changed in the sequencer's
+step tables, the collar and the distribution.
 
 `make soak` ran the random regression on seeds 101 to 132. The first run
 failed seeds 114 and 129, both on testbench faults (an eFuse preload write at
@@ -308,7 +311,7 @@ whole-build timing step did not finish.
 
 `make pnr` lays out the pnr build unit by unit from one flow configuration
 (`syn/pnr/config.mk`, which includes `syn/config.mk`) and the SDC of
-`make synth` (`syn/hmb_top.sdc`), because the build is about 185,000 cells,
+`make synth` (`syn/hmb_top.sdc`), because the build is about 167,000 cells,
 far past the 40,000 cells that a flat layout on a 24 GB machine allows. The
 units are one RA1 slice each, RA2, the test bus, the scheduler, each of the
 16 collars, the fail log, the sequencer with its generators, the repair register
@@ -331,7 +334,30 @@ collars after their area cuts.
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|
-@@TABLE@@
+| repair register file | 3,835, 0 | 0 | +324.4 ps, 0 | +11.0 ps, 0 | 45.6% | 3,020 | 0:40:05, 1.8 GB |
+| fail log | 1,833, 0 | 0 | +982.1 ps, 0 | +11.6 ps, 0 | 43.3% | 1,451 | 0:19:55, 1.7 GB |
+| fuse | 6,223, 0 | 0 | +618.7 ps, 0 | +30.6 ps, 0 | 42.0% | 6,170 | 0:30:26, 3.2 GB |
+| scheduler | 8,020, 0 | 0 | +261.4 ps, 0 | +30.8 ps, 0 | 41.4% | 7,860 | 0:20:21, 2.9 GB |
+| access | 5,500, 0 | 0 | +389.8 ps, 0 | +30.6 ps, 0 | 22.3% | 4,959 | 0:17:40, 2.8 GB |
+| test bus (previous release's run) | 19,623, 0 | 0 | +775 ps, 0 | +18.6 ps, 0 | 45.1% | 17,849 | 1:54:34, 8.2 GB |
+| distribution | 6,832, 0 | 0 | +805.6 ps, 0 | +46.8 ps, 0 | 40.7% | 6,907 | 0:18:02, 2.9 GB |
+| sequencer, generators | 26,041, 0 | 0 | -58.4 ps, -385.6 ps | -9.6 ps, -59.1 ps | 40.9% | 25,902 | 1:14:03, 8.9 GB |
+| collar 0 | 1,042, 0 | 0 | +415.7 ps, 0 | +33.2 ps, 0 | 41.2% | 991 | 0:05:40, 0.9 GB |
+| collar 1 | 1,317, 0 | 0 | +324.8 ps, 0 | +34.0 ps, 0 | 43.3% | 1,257 | 0:08:47, 1.1 GB |
+| collar 2 | 1,874, 0 | 0 | +336.5 ps, 0 | +34.1 ps, 0 | 43.6% | 1,766 | 0:10:45, 1.2 GB |
+| collar 3 | 1,819, 0 | 0 | +318.5 ps, 0 | +36.7 ps, 0 | 43.6% | 1,711 | 0:11:37, 1.2 GB |
+| collar 4 | 1,031, 0 | 0 | +415.6 ps, 0 | +36.1 ps, 0 | 43.0% | 957 | 0:05:40, 0.9 GB |
+| collar 5 | 1,854, 0 | 0 | +350.8 ps, 0 | +31.8 ps, 0 | 43.3% | 1,746 | 0:10:04, 1.1 GB |
+| collar 6 | 1,272, 0 | 0 | +367.5 ps, 0 | +32.9 ps, 0 | 43.1% | 1,225 | 0:05:14, 1.1 GB |
+| collar 7 | 1,883, 0 | 0 | +341.3 ps, 0 | +43.8 ps, 0 | 43.5% | 1,775 | 0:08:05, 1.3 GB |
+| collar 8 | 1,829, 0 | 0 | +267.9 ps, 0 | +33.7 ps, 0 | 43.3% | 1,721 | 0:08:16, 1.2 GB |
+| collar 9 | 1,068, 0 | 0 | +371.9 ps, 0 | +34.1 ps, 0 | 43.0% | 1,032 | 0:04:44, 2.2 GB |
+| collar 10 | 1,601, 0 | 0 | +318.0 ps, 0 | +34.0 ps, 0 | 43.4% | 1,517 | 0:05:48, 1.1 GB |
+| collar 11 | 1,823, 0 | 0 | +282.1 ps, 0 | +34.6 ps, 0 | 43.3% | 1,714 | 0:07:03, 1.2 GB |
+| collar 12 | 1,334, 0 | 0 | +334.0 ps, 0 | +33.1 ps, 0 | 42.4% | 1,274 | 0:04:42, 1.1 GB |
+| collar 13 | 1,850, 0 | 0 | +302.8 ps, 0 | +34.4 ps, 0 | 43.7% | 1,742 | 0:14:36, 1.2 GB |
+| collar 14 | 1,014, 0 | 0 | +387.6 ps, 0 | +34.1 ps, 0 | 43.2% | 978 | 0:09:37, 0.9 GB |
+| collar 15 | 1,882, 0 | 0 | +312.0 ps, 0 | +34.2 ps, 0 | 43.5% | 1,774 | 0:06:38, 1.2 GB |
 
 The sequencer with its generators reached the end of the flow with every
 net routed and no DRC violation, but missed both checks. Its worst setup
