@@ -1351,13 +1351,14 @@ At its end ``.ci/run`` prints the exit status and time of every target, its
 wall time, the CPUs it saw and the CPU time of every process it waited for.
 Every target is stopped after 90 minutes.
 
-A clean-clone run of this release took 1,495 s on 8 CPUs, with 8,359 s of
-CPU time (lint 513 s, elab 543 s, formal 81 s, test 1,413 s, coverage 42 s
-after test, mutants 1,171 s), on a machine that also ran three layout runs
-at the lowest priority. A clean-clone run with the same RTL, tests and
-scripts, restricted to two CPUs (``taskset -c 0,1``), took 4,659 s with
-9,189 s of CPU time (lint 538 s, elab 697 s and formal 53 s in series, test
-4,598 s, coverage 41 s, mutants 3,491 s).
+A clean-clone run of this release took 1,126 s on 8 CPUs, with 6,520 s of
+CPU time (lint 343 s, elab 193 s, formal 61 s, test 1,065 s, coverage 38 s
+after test, mutants 818 s), on a machine that also ran a synthesis timing
+step and small layout runs at a lower priority. The two-CPU run was not
+repeated for this release. The previous release's clean-clone run on two CPUs
+(``taskset -c 0,1``) took 4,659 s with 9,189 s of CPU time (lint 538 s, elab
+697 s and formal 53 s in series, test 4,598 s, coverage 41 s, mutants
+3,491 s).
 
 The flow of the previous release, whose mutant target built a model for
 each row with a kill on record and ran only those rows, took 2,581 s on 8
