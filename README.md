@@ -171,12 +171,9 @@ only waived row, with no row open or without a verdict. Rows M64 to M71 were
 drawn on the lines that this release's area work changed in the sequencer's
 step tables, the collar and the distribution.
 
-`make soak` ran the random regression on seeds 101 to 132. The first run
-failed seeds 114 and 129, both on testbench faults (an eFuse preload write at
-time 0 before the testbench drove the preload pins, and a diagnosis model
-that placed END right after the last operation instead of after a trailing
-pause). After the fixes, all 32 seeds passed in a second run, 62 to 309 s
-each.
+`make -j4 soak` ran the random regression on seeds 101 to 132 on this
+release's RTL, four seeds at a time: all 32 passed, 29 to 105 s each, in
+about 7 minutes with the model build.
 
 ## Synthesis
 
