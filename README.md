@@ -243,7 +243,7 @@ jobs. The cause of that difference was not traced either.
 (256 collars, 8 slots) whole on the RTL at the start of this release's area
 work, that is before the sequencer, collar and distribution cuts above. Its
 netlist step took 5,436 s at 4.34 GB peak. Its timing step, a static timing
-run over the whole netlist, had not finished after more than 80 minutes when
+run over the whole netlist, had not finished after more than two hours when
 this release closed, so the full build has no whole-build slack figure. The
 unit step, run by hand on the same netlist with the recipe's command, took
 109 s at 8.57 GB and gave the figures below.
@@ -387,7 +387,7 @@ Each line gives an open item and its reason. A failing test case would be
 listed in `dv/tests/known_issues.py`, run in every `make test` and reported
 there as an expected failure. No case is listed in this release.
 
-- The full build's whole-build timing step (`make synth-full`) had not finished after more than 80 minutes when this release closed, on a netlist of 1.6 million cells, so the full build has no whole-build slack figure. `make synth-unit` gives positive slack for the scheduler, the test bus, the sequencer with its generators, the repair register file, the distribution and the fuse controller of the full build. The collars, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have not been timed. The full build was synthesized on the RTL before this release's area cuts.
+- The full build's whole-build timing step (`make synth-full`) had not finished after more than two hours when this release closed, on a netlist of 1.6 million cells, so the full build has no whole-build slack figure. `make synth-unit` gives positive slack for the scheduler, the test bus, the sequencer with its generators, the repair register file, the distribution and the fuse controller of the full build. The collars, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have not been timed. The full build was synthesized on the RTL before this release's area cuts.
 - `make pnr` has not taken every unit through without a miss, after two attempts at each of the units below.
   - The sequencer with its generators (second attempt, the first stopped in global placement) is routed with no DRC violation but misses setup by 58.4 ps (TNS -385.6 ps) on the port-to-port microcode store readback from `uc_elem` to `uc_rdata`, and hold by 9.6 ps (TNS -59.1 ps) on the write address of a tag history macro.
   - RA1 slice 1 had no setup or hold violation after global routing in both attempts. Its router was killed when the machine ran out of memory, at 11.5 GB in the first attempt and at 9.3 GB in the second, 70% through the first pass with 7,670 violations open.
