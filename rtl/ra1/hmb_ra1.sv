@@ -161,6 +161,12 @@ module hmb_ra1
     end
   end
 
+  logic [PORTS-1:0][STORE_DEPTH-1:0] hole;
+
+  for (genvar j = 0; j < PORTS; j++) begin : g_hole
+    assign hole[j] = target[j][STORE_DEPTH-1:0];
+  end
+
   // ===========================================================================
   // Lookup stage
   // ===========================================================================
@@ -234,18 +240,16 @@ module hmb_ra1
   // update. A failing check freezes the store from this cycle on. The check
   // gates only the final write enables, so it runs beside the update decision.
   // The store holds more than STORE_DEPTH cells when fewer than PORTS entries
-  // are free.
+  // are free, which is when the last port has no target.
   logic [TALLY_W-1:0] pivot_count;
-  logic [  LIMIT-1:0] free_at_least;
   logic               pivot_abort;
   logic               store_over;
   logic               frozen;
 
-  assign pivot_count   = tally(pivot_q);
-  assign free_at_least = at_least(~entry_valid_q);
-  assign pivot_abort   = pivot_count > (TALLY_W'(rows_left_q) + TALLY_W'(cols_left_q));
-  assign store_over    = !free_at_least[PORTS-1];
-  assign frozen        = irreparable_q || pivot_abort || store_over;
+  assign pivot_count = tally(pivot_q);
+  assign pivot_abort = pivot_count > (TALLY_W'(rows_left_q) + TALLY_W'(cols_left_q));
+  assign store_over  = target[PORTS-1] == '0;
+  assign frozen      = irreparable_q || pivot_abort || store_over;
 
   // ===========================================================================
   // Update stage: drop and merge
@@ -434,13 +438,29 @@ module hmb_ra1
 
   // Targets are written whether or not their port inserts. A target left
   // unused stays invalid, and its data is written again before it is used.
+  // The port targets never overlap, so an entry takes its IO and its pair
+  // bits as an OR over the ports rather than through a priority mux.
+  logic [ENTRIES-1:0][IO_W-1:0] target_col;
+  logic [PORTS-1:0][ENTRIES-1:0] mate;
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      target_col[e] = '0;
+      for (int j = 0; j < PORTS; j++) begin
+        target_col[e] = target_col[e] | (target[j][e] ? look_index[j] : '0);
+      end
+    end
+
+    for (int j = 0; j < PORTS; j++) begin
+      mate[j] = row_match | col_match[j] | target_any;
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
-      for (int j = 0; j < PORTS; j++) begin
-        if (look_valid && target[j][e]) begin
-          entry_row_q[e] <= look_row;
-          entry_col_q[e] <= look_index[j];
-        end
+      if (look_valid && target_any[e]) begin
+        entry_row_q[e] <= look_row;
+        entry_col_q[e] <= target_col[e];
       end
     end
   end
@@ -451,15 +471,11 @@ module hmb_ra1
   always_ff @(posedge clk) begin
     for (int a = 0; a < ENTRIES; a++) begin
       for (int b = a + 1; b < ENTRIES; b++) begin
-        if (look_valid && target_any[a] && target_any[b]) begin
-          share_q[pair_index(a, b)] <= 1'b1;
-        end else if (look_valid) begin
+        if (look_valid && (target_any[a] || target_any[b])) begin
+          share_q[pair_index(a, b)] <= 1'b0;
           for (int j = 0; j < PORTS; j++) begin
-            if (target[j][a]) begin
-              share_q[pair_index(a, b)] <= row_match[b] || col_match[j][b];
-            end
-            if (target[j][b]) begin
-              share_q[pair_index(a, b)] <= row_match[a] || col_match[j][a];
+            if ((target[j][a] && mate[j][b]) || (target[j][b] && mate[j][a])) begin
+              share_q[pair_index(a, b)] <= 1'b1;
             end
           end
         end
@@ -530,6 +546,7 @@ module hmb_ra1
       .entry_row     (entry_row_q),
       .entry_col     (entry_col_q),
       .share         (share_q),
+      .hole          (hole),
       .irreparable   (frozen),
       .final_state   (final_q),
       .mem           (mem_q),
