@@ -132,7 +132,10 @@ published as zero.
 
 The publish stage moves the valid cells of entries 32 to 35 into the first free
 places of entries 0 to 31, in order. Cell positions in the published store
-carry no meaning.
+carry no meaning. The free places are taken from the insert targets, because
+the targets below entry 32 are the first free places there, in the same
+order. The targets also give the capacity check, since the store holds more
+than 32 cells when the last port has no target.
 
 5. Update Rules
 ===============
@@ -259,6 +262,8 @@ counts and memory ID.
      - More than 32 cells only while irreparable.
    * - ``a_published_occupancy``
      - At most 32 published cells.
+   * - ``a_published_every_cell``
+     - Every stored cell is published while the store holds at most 32.
    * - ``a_unique_cells``
      - No two valid entries hold the same cell.
    * - ``a_no_cell_in_must_line``

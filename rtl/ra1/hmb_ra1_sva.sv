@@ -172,6 +172,14 @@ module hmb_ra1_sva
   a_published_occupancy :
   assert property (published_count <= STORE_DEPTH);
 
+  // Every valid cell is published while the store is within its capacity,
+  // which checks that the extra entries found their holes.
+  int unsigned stored_count;
+  assign stored_count = $countones(entry_valid_q);
+
+  a_published_every_cell :
+  assert property (stored_count <= STORE_DEPTH |=> published_count == $past(stored_count));
+
   a_single_flags :
   assert property (!single_wrong);
 
