@@ -503,6 +503,79 @@ cuts, and the full build lost 13 ps on it in the buffer tree of the start
 signal. The power-on load of the load build took 4,653 cycles in
 ``test_power_on_load`` before and after.
 
+4.4 RA1 area
+------------
+
+Each RA1 slice is a layout unit of its own (``ra1_0`` and ``ra1_1``), and its
+modules are synthesized flat. Before the cuts, the 3,149 flops of a slice took
+28% of its area. A generic Yosys synthesis of the slice, run outside the flow
+with one block at a time held constant, put about a third of its gates in the
+update of the pair matrix and the single-cell flags, and about a fifth in the
+compaction of the published store. The row and IO compares of the lookup
+stage, the pair matrix itself and the snapshot register are the function of
+the slice and were kept, as were its six stages and the forwarding.
+
+Three parts were carried that neither function nor timing needed, and they
+were cut:
+
+* Each of the 630 pair bits took its next value through a priority
+  multiplexer over the four ports, once from each of its two entries. The
+  targets of the ports never overlap, so a pair now takes the OR of the port
+  terms, and the row, IO and target matches are combined once per port and
+  entry instead of once per pair. The IO written into a target is picked the
+  same way.
+* The publish stage ranked the free entries of the lower store in a prefix
+  network of its own. The insert targets of the update stage below entry 32
+  are the same ranks, because both count the free entries from entry 0 up, so
+  the publish stage now takes them and its network is removed.
+* The capacity check counted the free entries in a tree of its own. The store
+  holds more than 32 cells exactly when the last port has no target, so the
+  check now reads the targets.
+
+The compaction was also rewritten as a one-hot pick. The valid extra entries
+are first ranked among themselves, and each hole then takes the cell of its
+rank through an AND-OR, where the old loop chained four multiplexers in front
+of every published cell. The group stage of the extraction was also tried
+with only the IO offsets within each group, the group number being put back
+by the merge stage. It saved 24 flops, but the unit mapped by the flow's
+synthesis step grew by 735 cells, so it was not kept.
+
+The ports, the pipeline, the forwarding and the published state are
+unchanged, and ``a_published_every_cell`` was added to ``hmb_ra1_sva`` to
+check that every stored cell is published while the store is within its
+capacity. The figures of ``ra1_0`` before and after the cuts are listed
+below. After the cuts the RA bench passed, and its normalized repair rate
+case, which ``make nrr`` runs, repaired 11,216 of 11,216 repairable maps as
+before.
+
+.. list-table:: RA1 slice unit (``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr``)
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Cells
+     - 31,920
+     - 27,889
+   * - Flops
+     - 3,149
+     - 3,149
+   * - Area
+     - 4,149 um2
+     - 3,825 um2
+   * - Worst setup slack, slow corner, before placement
+     - +763 ps
+     - +806 ps
+
+The cells fell by 12.6% and the area by 7.8%, and the flops are unchanged.
+The worst path in both runs starts at the valid and pivot bits of the store
+and passes the update decision to the must-repair tables, 25 cells deep
+before and 24 after. ``make synth-unit`` ended with an error in its summary
+step on this unit, because ``syn/report.py`` expects the design hierarchy
+totals of ``synth_stat.txt``, which a flat unit does not have. The figures
+were read from ``synth_stat.txt`` and ``timing.txt`` of the same runs, and no
+summary file was written.
+
 5. Gate-Level Test
 ==================
 
