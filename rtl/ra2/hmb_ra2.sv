@@ -19,6 +19,35 @@ module hmb_ra2
   localparam int unsigned SLOT_IDX_W = (NUM_SLOTS > 1) ? $clog2(NUM_SLOTS) : 1;
   localparam int unsigned STATE_W = $bits(fault_state_t);
 
+  // ===========================================================================
+  // Stored address widths
+  // ===========================================================================
+  // A failing row is below its memory's rows and an IO below its width, so
+  // the job keeps only the row_bits and io_bits of the widest memory of the
+  // build. The upper bits of a taken state are checked to be zero.
+  function automatic int unsigned widest_bits(input bit io);
+    int unsigned bits;
+    int unsigned width;
+    bits = 1;
+    for (int unsigned c = 0; c < NUM_COLLARS; c++) begin
+      width = io ? int'(desc_of(COLLAR_W'(c)).io_bits) : int'(desc_of(COLLAR_W'(c)).row_bits);
+      if (width > bits) begin
+        bits = width;
+      end
+    end
+    return bits;
+  endfunction
+
+  localparam int unsigned KEEP_ROW_W = widest_bits(1'b0);
+  localparam int unsigned KEEP_IO_W = widest_bits(1'b1);
+
+  typedef struct packed {
+    logic                  valid;
+    logic                  single;
+    logic [KEEP_ROW_W-1:0] row;
+    logic [KEEP_IO_W-1:0]  col;
+  } job_cell_t;
+
   typedef enum logic [2:0] {
     SOLVE_IDLE   = 3'd0,
     SOLVE_PREP   = 3'd1,
@@ -133,22 +162,22 @@ module hmb_ra2
   // ===========================================================================
   // State copy
   // ===========================================================================
-  run_mode_e                              granted_mode;
-  logic      [   COLLAR_W-1:0]            granted_mem;
+  run_mode_e                                   granted_mode;
+  logic      [   COLLAR_W-1:0]                 granted_mem;
 
-  cell_t     [STORE_DEPTH-1:0]            job_cells;
-  logic                                   job_irreparable;
-  logic      [SPARE_CNT_W-1:0]            job_rows_left;
-  logic      [SPARE_CNT_W-1:0]            job_cols_left;
-  logic      [ SPARE_ROWS-1:0]            job_must_row_valid;
-  logic      [ SPARE_ROWS-1:0][ROW_W-1:0] job_must_row;
-  logic      [ SPARE_COLS-1:0]            job_must_col_valid;
-  logic      [ SPARE_COLS-1:0][ IO_W-1:0] job_must_col;
-  logic                                   job_final;
-  logic      [  NUM_SLOTS-1:0]            job_slot;
-  logic                                   stale;
-  logic                                   job_repair;
-  logic      [   COLLAR_W-1:0]            job_mem;
+  job_cell_t [STORE_DEPTH-1:0]                 job_cells;
+  logic                                        job_irreparable;
+  logic      [SPARE_CNT_W-1:0]                 job_rows_left;
+  logic      [SPARE_CNT_W-1:0]                 job_cols_left;
+  logic      [ SPARE_ROWS-1:0]                 job_must_row_valid;
+  logic      [ SPARE_ROWS-1:0][KEEP_ROW_W-1:0] job_must_row;
+  logic      [ SPARE_COLS-1:0]                 job_must_col_valid;
+  logic      [ SPARE_COLS-1:0][ KEEP_IO_W-1:0] job_must_col;
+  logic                                        job_final;
+  logic      [  NUM_SLOTS-1:0]                 job_slot;
+  logic                                        stale;
+  logic                                        job_repair;
+  logic      [   COLLAR_W-1:0]                 job_mem;
 
   // one-hot select of the granted slot
   always_comb begin
@@ -163,14 +192,23 @@ module hmb_ra2
 
   always_ff @(posedge clk) begin
     if (take_en) begin
-      job_cells          <= granted_state.cells;
+      for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
+        job_cells[i].valid  <= granted_state.cells[i].valid;
+        job_cells[i].single <= granted_state.cells[i].single;
+        job_cells[i].row    <= granted_state.cells[i].row[KEEP_ROW_W-1:0];
+        job_cells[i].col    <= granted_state.cells[i].col[KEEP_IO_W-1:0];
+      end
+      for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
+        job_must_row[i] <= granted_state.must_row[i][KEEP_ROW_W-1:0];
+      end
+      for (int unsigned i = 0; i < SPARE_COLS; i++) begin
+        job_must_col[i] <= granted_state.must_col[i][KEEP_IO_W-1:0];
+      end
       job_irreparable    <= granted_state.irreparable;
       job_rows_left      <= granted_state.rows_left;
       job_cols_left      <= granted_state.cols_left;
       job_must_row_valid <= granted_state.must_row_valid;
-      job_must_row       <= granted_state.must_row;
       job_must_col_valid <= granted_state.must_col_valid;
-      job_must_col       <= granted_state.must_col;
       job_mem            <= granted_mem;
     end
   end
@@ -197,17 +235,17 @@ module hmb_ra2
   // The class of a cell is the store index of the first valid cell on the same
   // row (or IO), so two cells share a line when their classes are equal. Only
   // four cells are classed per cycle because the comparators dominate the area.
-  logic [STORE_DEPTH-1:0]              cell_valid;
-  logic [STORE_DEPTH-1:0]              cell_single;
-  logic [STORE_DEPTH-1:0]              pivot_cells;
-  logic [STORE_DEPTH-1:0]              single_cells;
-  logic [     PASS_W-1:0]              pass;
-  logic [CLASS_LANES-1:0][  ROW_W-1:0] lane_row;
-  logic [CLASS_LANES-1:0][   IO_W-1:0] lane_col;
-  logic [CLASS_LANES-1:0][STORE_W-1:0] lane_row_class;
-  logic [CLASS_LANES-1:0][STORE_W-1:0] lane_col_class;
-  logic [STORE_DEPTH-1:0][STORE_W-1:0] row_class;
-  logic [STORE_DEPTH-1:0][STORE_W-1:0] col_class;
+  logic [STORE_DEPTH-1:0]                 cell_valid;
+  logic [STORE_DEPTH-1:0]                 cell_single;
+  logic [STORE_DEPTH-1:0]                 pivot_cells;
+  logic [STORE_DEPTH-1:0]                 single_cells;
+  logic [     PASS_W-1:0]                 pass;
+  logic [CLASS_LANES-1:0][KEEP_ROW_W-1:0] lane_row;
+  logic [CLASS_LANES-1:0][ KEEP_IO_W-1:0] lane_col;
+  logic [CLASS_LANES-1:0][   STORE_W-1:0] lane_row_class;
+  logic [CLASS_LANES-1:0][   STORE_W-1:0] lane_col_class;
+  logic [STORE_DEPTH-1:0][   STORE_W-1:0] row_class;
+  logic [STORE_DEPTH-1:0][   STORE_W-1:0] col_class;
 
   always_comb begin
     for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
@@ -306,84 +344,72 @@ module hmb_ra2
   // ===========================================================================
   // Evaluators
   // ===========================================================================
-  logic [NUM_EVAL-1:0]                  eval_busy;
-  logic [NUM_EVAL-1:0]                  eval_found;
-  logic [NUM_EVAL-1:0][     STEP_W-1:0] eval_steps;
-  logic [NUM_EVAL-1:0][    ROUND_W-1:0] eval_round;
-  logic [NUM_EVAL-1:0][SPARE_CNT_W-1:0] eval_rows;
-  logic [NUM_EVAL-1:0][STORE_DEPTH-1:0] eval_row_cells;
-  logic [NUM_EVAL-1:0][STORE_DEPTH-1:0] eval_col_cells;
+  logic [NUM_EVAL-1:0]               eval_busy;
+  logic [NUM_EVAL-1:0]               eval_found;
+  logic [NUM_EVAL-1:0][  STEP_W-1:0] eval_steps;
+  logic [NUM_EVAL-1:0][CHOICE_W-1:0] eval_order;
 
   for (genvar e = 0; e < NUM_EVAL; e++) begin : g_eval
     hmb_ra2_eval #(
         .INDEX(e)
     ) u_eval (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .start         (search_start),
-        .stop          (search_stop),
-        .rows_left     (job_rows_left),
-        .cols_left     (job_cols_left),
-        .limit         (search_limit),
-        .pivot_cells   (pivot_cells),
-        .row_class     (row_class),
-        .col_class     (col_class),
-        .busy          (eval_busy[e]),
-        .found         (eval_found[e]),
-        .best_steps    (eval_steps[e]),
-        .best_round    (eval_round[e]),
-        .best_rows     (eval_rows[e]),
-        .best_row_cells(eval_row_cells[e]),
-        .best_col_cells(eval_col_cells[e])
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .start      (search_start),
+        .stop       (search_stop),
+        .rows_left  (job_rows_left),
+        .cols_left  (job_cols_left),
+        .limit      (search_limit),
+        .pivot_cells(pivot_cells),
+        .row_class  (row_class),
+        .col_class  (col_class),
+        .busy       (eval_busy[e]),
+        .found      (eval_found[e]),
+        .best_steps (eval_steps[e]),
+        .best_order (eval_order[e])
     );
   end
 
   // ===========================================================================
   // Merge
   // ===========================================================================
-  // The winner has the fewest spares, then the lowest round, then the lowest
-  // evaluator index, which is the lowest rank overall.
-  logic [   NUM_EVAL-1:0] winner;
-  logic                   any_found;
-  logic [STORE_DEPTH-1:0] win_row_cells;
-  logic [STORE_DEPTH-1:0] win_col_cells;
-  logic [SPARE_CNT_W-1:0] win_rows;
+  // The winner has the fewest spares, then the lowest rank. Ranks follow the
+  // binary value of the orderings, and no two evaluators hold the same
+  // ordering, so one compare per pair of evaluators decides both ways.
+  localparam int unsigned KEY_W = STEP_W + CHOICE_W;
+
+  logic [NUM_EVAL-1:0]               winner;
+  logic                              any_found;
+  logic [NUM_EVAL-1:0][   KEY_W-1:0] eval_key;
+  logic [NUM_EVAL-1:0][NUM_EVAL-1:0] key_below;
+  logic [CHOICE_W-1:0]               win_order;
 
   always_comb begin
-    logic [NUM_EVAL-1:0] row_bit;
-    logic [NUM_EVAL-1:0] col_bit;
-    logic [NUM_EVAL-1:0] rows_bit;
+    logic [NUM_EVAL-1:0] order_bit;
+    for (int unsigned e = 0; e < NUM_EVAL; e++) begin
+      eval_key[e] = {eval_steps[e], eval_order[e]};
+    end
+    key_below = '0;
+    for (int unsigned e = 0; e < NUM_EVAL; e++) begin
+      for (int unsigned f = e + 1; f < NUM_EVAL; f++) begin
+        key_below[e][f] = (eval_key[e] < eval_key[f]);
+        key_below[f][e] = !key_below[e][f];
+      end
+    end
     for (int unsigned e = 0; e < NUM_EVAL; e++) begin
       winner[e] = eval_found[e];
       for (int unsigned f = 0; f < NUM_EVAL; f++) begin
-        if (f != e) begin
-          if (eval_found[f]) begin
-            if (eval_steps[f] < eval_steps[e]) begin
-              winner[e] = 1'b0;
-            end else if (eval_steps[f] == eval_steps[e]) begin
-              if ((eval_round[f] < eval_round[e]) ||
-                  ((eval_round[f] == eval_round[e]) && (f < e))) begin
-                winner[e] = 1'b0;
-              end
-            end
-          end
+        if ((f != e) && eval_found[f] && key_below[f][e]) begin
+          winner[e] = 1'b0;
         end
       end
     end
     any_found = |eval_found;
-    for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
+    for (int unsigned b = 0; b < CHOICE_W; b++) begin
       for (int unsigned e = 0; e < NUM_EVAL; e++) begin
-        row_bit[e] = winner[e] & eval_row_cells[e][i];
-        col_bit[e] = winner[e] & eval_col_cells[e][i];
+        order_bit[e] = winner[e] & eval_order[e][b];
       end
-      win_row_cells[i] = |row_bit;
-      win_col_cells[i] = |col_bit;
-    end
-    for (int unsigned b = 0; b < SPARE_CNT_W; b++) begin
-      for (int unsigned e = 0; e < NUM_EVAL; e++) begin
-        rows_bit[e] = winner[e] & eval_rows[e][b];
-      end
-      win_rows[b] = |rows_bit;
+      win_order[b] = |order_bit;
     end
   end
 
@@ -413,12 +439,15 @@ module hmb_ra2
   // ===========================================================================
   // Line emission
   // ===========================================================================
-  // Searched lines go out first in store order, then the single cells, which
-  // take the row choices left over before any column.
-  logic     [STORE_DEPTH-1:0]            emit_search;
+  // The winning ordering is replayed step by step, so the searched lines go
+  // out in the order they were chosen, which is store order of the picked
+  // cells. The single cells follow in store order and take the row choices
+  // left over before any column.
+  logic     [STORE_DEPTH-1:0]            emit_covered;
+  logic     [   CHOICE_W-1:0]            emit_order;
+  logic     [STORE_DEPTH-1:0]            emit_pending;
   logic     [STORE_DEPTH-1:0]            emit_single;
-  logic     [STORE_DEPTH-1:0]            emit_col_cells;
-  logic     [SPARE_CNT_W-1:0]            single_rows_left;
+  logic     [SPARE_CNT_W-1:0]            emit_rows_left;
   logic     [STORE_DEPTH-1:0]            emit_pick;
   logic                                  emit_from_search;
   logic                                  emit_col;
@@ -431,21 +460,24 @@ module hmb_ra2
   logic     [ SPARE_ROWS-1:0][ROW_W-1:0] must_row_list;
   logic     [ SPARE_COLS-1:0][ IO_W-1:0] must_col_list;
 
-  assign emit_from_search = |emit_search;
-  assign emit_pick = first_one(emit_from_search ? emit_search : emit_single);
-  assign emit_col = emit_from_search ? (|(emit_pick & emit_col_cells)) : (single_rows_left == '0);
+  assign emit_pending = pivot_cells & ~emit_covered;
+  assign emit_from_search = |emit_pending;
+  assign emit_pick = first_one(emit_from_search ? emit_pending : emit_single);
+  assign emit_col = emit_from_search ? emit_order[CHOICE_W-1] : (emit_rows_left == '0);
   assign emit_done = !emit_from_search && !(|emit_single);
 
   always_comb begin
     logic [STORE_DEPTH-1:0] row_bit;
     logic [STORE_DEPTH-1:0] io_bit;
-    for (int unsigned b = 0; b < ROW_W; b++) begin
+    emit_row = '0;
+    emit_io  = '0;
+    for (int unsigned b = 0; b < KEEP_ROW_W; b++) begin
       for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
         row_bit[i] = emit_pick[i] & job_cells[i].row[b];
       end
       emit_row[b] = |row_bit;
     end
-    for (int unsigned b = 0; b < IO_W; b++) begin
+    for (int unsigned b = 0; b < KEEP_IO_W; b++) begin
       for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
         io_bit[i] = emit_pick[i] & job_cells[i].col[b];
       end
@@ -461,13 +493,13 @@ module hmb_ra2
     must_col_list = '0;
     for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
       if (job_must_row_valid[i]) begin
-        must_row_list[must_rows[SPARE_W-1:0]] = job_must_row[i];
+        must_row_list[must_rows[SPARE_W-1:0]] = ROW_W'(job_must_row[i]);
         must_rows                             = must_rows + 1'b1;
       end
     end
     for (int unsigned i = 0; i < SPARE_COLS; i++) begin
       if (job_must_col_valid[i]) begin
-        must_col_list[must_cols[SPARE_W-1:0]] = job_must_col[i];
+        must_col_list[must_cols[SPARE_W-1:0]] = IO_W'(job_must_col[i]);
         must_cols                             = must_cols + 1'b1;
       end
     end
@@ -475,10 +507,10 @@ module hmb_ra2
 
   always_ff @(posedge clk) begin
     if (solve_state == SOLVE_MERGE) begin
-      emit_search      <= searched ? (win_row_cells | win_col_cells) : '0;
-      emit_col_cells   <= searched ? win_col_cells : '0;
+      emit_covered     <= searched ? '0 : '1;
+      emit_order       <= win_order;
       emit_single      <= single_cells;
-      single_rows_left <= job_rows_left - (searched ? win_rows : '0);
+      emit_rows_left   <= job_rows_left;
       result.mem       <= job_mem;
       result.write     <= (verdict == ST_REPAIRED);
       result.status    <= verdict;
@@ -488,7 +520,8 @@ module hmb_ra2
       result.col       <= must_col_list;
     end else if (solve_state == SOLVE_EMIT && !emit_done) begin
       if (emit_from_search) begin
-        emit_search <= emit_search & ~emit_pick;
+        emit_covered <= emit_covered | line_cells(emit_pick, emit_col ? col_class : row_class);
+        emit_order   <= emit_order << 1;
       end else begin
         emit_single <= emit_single & ~emit_pick;
       end
@@ -502,9 +535,7 @@ module hmb_ra2
           result.row[result.row_count[SPARE_W-1:0]] <= emit_row;
         end
         result.row_count <= result.row_count + 1'b1;
-        if (!emit_from_search) begin
-          single_rows_left <= single_rows_left - 1'b1;
-        end
+        emit_rows_left   <= emit_rows_left - 1'b1;
       end
     end
   end

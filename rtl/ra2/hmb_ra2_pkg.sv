@@ -35,7 +35,7 @@ package hmb_ra2_pkg;
   localparam int unsigned ROUND_W = (ROUNDS > 1) ? $clog2(ROUNDS) : 1;
   localparam int unsigned ROUND_CODES = 2 ** ROUND_W;
 
-  // An entry holds one ordering left-aligned, so the next choice is always the
+  // An entry holds one ordering left-aligned, with the first choice in the
   // top bit (0 = spare row, 1 = spare column).
   typedef struct packed {
     logic                valid;
@@ -133,6 +133,40 @@ package hmb_ra2_pkg;
       end
     end
     return sum[0];
+  endfunction
+
+  // cells on the line of a one-hot pick
+  function automatic logic [STORE_DEPTH-1:0] line_cells(
+      input logic [STORE_DEPTH-1:0] pick, input logic [STORE_DEPTH-1:0][STORE_W-1:0] line_class);
+    logic [STORE_DEPTH-1:0] hits;
+    logic [    STORE_W-1:0] pick_class;
+    logic [STORE_DEPTH-1:0] same;
+    for (int unsigned b = 0; b < STORE_W; b++) begin
+      for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
+        hits[i] = pick[i] & line_class[i][b];
+      end
+      pick_class[b] = |hits;
+    end
+    for (int unsigned i = 0; i < STORE_DEPTH; i++) begin
+      same[i] = (line_class[i] == pick_class);
+    end
+    return same;
+  endfunction
+
+  // ===========================================================================
+  // Ordering helpers
+  // ===========================================================================
+  // choice taken at one step of a left-aligned ordering
+  function automatic logic choice_at(input logic [CHOICE_W-1:0] order,
+                                     input logic [STEP_W-1:0] step);
+    logic choice;
+    choice = 1'b0;
+    for (int unsigned s = 0; s < CHOICE_W; s++) begin
+      if (step == STEP_W'(s)) begin
+        choice = order[CHOICE_W-1-s];
+      end
+    end
+    return choice;
   endfunction
 
 endpackage

@@ -5,22 +5,30 @@
 module hmb_ra2_sva
   import hmb_pkg::*;
   import hmb_build_pkg::*;
-(
+#(
+    parameter int unsigned KEEP_ROW_W = ROW_W,
+    parameter int unsigned KEEP_IO_W  = IO_W
+) (
     input logic clk,
     input logic rst_n,
 
     // slots and state hand-over
-    input logic      [  NUM_SLOTS-1:0] start,
-    input run_mode_e                   slot_mode      [NUM_SLOTS],
-    input logic      [   COLLAR_W-1:0] slot_mem       [NUM_SLOTS],
-    input logic      [  NUM_SLOTS-1:0] request,
-    input logic      [  NUM_SLOTS-1:0] take,
-    input logic      [  NUM_SLOTS-1:0] released,
-    input logic      [  NUM_SLOTS-1:0] state_final,
-    input logic                        take_en,
-    input logic      [   COLLAR_W-1:0] state_mem,
-    input logic      [SPARE_CNT_W-1:0] state_rows_left,
-    input logic      [SPARE_CNT_W-1:0] state_cols_left,
+    input logic      [  NUM_SLOTS-1:0]            start,
+    input run_mode_e                              slot_mode           [NUM_SLOTS],
+    input logic      [   COLLAR_W-1:0]            slot_mem            [NUM_SLOTS],
+    input logic      [  NUM_SLOTS-1:0]            request,
+    input logic      [  NUM_SLOTS-1:0]            take,
+    input logic      [  NUM_SLOTS-1:0]            released,
+    input logic      [  NUM_SLOTS-1:0]            state_final,
+    input logic                                   take_en,
+    input logic      [   COLLAR_W-1:0]            state_mem,
+    input logic      [SPARE_CNT_W-1:0]            state_rows_left,
+    input logic      [SPARE_CNT_W-1:0]            state_cols_left,
+    input cell_t     [STORE_DEPTH-1:0]            state_cells,
+    input logic      [ SPARE_ROWS-1:0]            state_must_row_valid,
+    input logic      [ SPARE_ROWS-1:0][ROW_W-1:0] state_must_row,
+    input logic      [ SPARE_COLS-1:0]            state_must_col_valid,
+    input logic      [ SPARE_COLS-1:0][ IO_W-1:0] state_must_col,
 
     // report
     input logic                report_valid,
@@ -136,6 +144,26 @@ module hmb_ra2_sva
   a_state_mem :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (take != '0) |-> (state_mem == take_mem));
 
+  // The job keeps only the address bits of the widest memory of the build.
+  for (genvar i = 0; i < STORE_DEPTH; i++) begin : g_cell
+    a_cell_in_width :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_en && state_cells[i].valid |->
+        (32'(state_cells[i].row) < (32'd1 << KEEP_ROW_W)) && (32'(state_cells[i].col) < (32'd1 << KEEP_IO_W)));
+  end
+
+  for (genvar i = 0; i < SPARE_ROWS; i++) begin : g_must_row
+    a_must_row_in_width :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_en && state_must_row_valid[i] |-> (32'(state_must_row[i]) < (32'd1 << KEEP_ROW_W)));
+  end
+
+  for (genvar i = 0; i < SPARE_COLS; i++) begin : g_must_col
+    a_must_col_in_width :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      take_en && state_must_col_valid[i] |-> (32'(state_must_col[i]) < (32'd1 << KEEP_IO_W)));
+  end
+
   // ===========================================================================
   // Report
   // ===========================================================================
@@ -189,27 +217,35 @@ module hmb_ra2_sva
 
 endmodule
 
-bind hmb_ra2 hmb_ra2_sva u_ra2_sva (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .start          (start_vec),
-    .slot_mode      (slot_mode),
-    .slot_mem       (slot_mem),
-    .request        (request),
-    .take           (take_vec),
-    .released       (released_vec),
-    .state_final    (state_final),
-    .take_en        (take_en),
-    .state_mem      (granted_state.mem),
-    .state_rows_left(granted_state.rows_left),
-    .state_cols_left(granted_state.cols_left),
-    .report_valid   (report.valid),
-    .report_mem     (report.mem),
-    .rrf_req        (rrf.req),
-    .rrf_we         (rrf.we),
-    .rrf_addr       (rrf.addr),
-    .rrf_wdata      (rrf.wdata),
-    .rrf_gnt        (rrf.gnt),
-    .rrf_rvalid     (rrf.rvalid),
-    .rrf_rdata      (rrf.rdata)
+bind hmb_ra2 hmb_ra2_sva #(
+    .KEEP_ROW_W(KEEP_ROW_W),
+    .KEEP_IO_W (KEEP_IO_W)
+) u_ra2_sva (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .start               (start_vec),
+    .slot_mode           (slot_mode),
+    .slot_mem            (slot_mem),
+    .request             (request),
+    .take                (take_vec),
+    .released            (released_vec),
+    .state_final         (state_final),
+    .take_en             (take_en),
+    .state_mem           (granted_state.mem),
+    .state_rows_left     (granted_state.rows_left),
+    .state_cols_left     (granted_state.cols_left),
+    .state_cells         (granted_state.cells),
+    .state_must_row_valid(granted_state.must_row_valid),
+    .state_must_row      (granted_state.must_row),
+    .state_must_col_valid(granted_state.must_col_valid),
+    .state_must_col      (granted_state.must_col),
+    .report_valid        (report.valid),
+    .report_mem          (report.mem),
+    .rrf_req             (rrf.req),
+    .rrf_we              (rrf.we),
+    .rrf_addr            (rrf.addr),
+    .rrf_wdata           (rrf.wdata),
+    .rrf_gnt             (rrf.gnt),
+    .rrf_rvalid          (rrf.rvalid),
+    .rrf_rdata           (rrf.rdata)
 );
