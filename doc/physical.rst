@@ -503,6 +503,89 @@ cuts, and the full build lost 13 ps on it in the buffer tree of the start
 signal. The power-on load of the load build took 4,653 cycles in
 ``test_power_on_load`` before and after.
 
+4.4 RA2 area
+------------
+
+RA2 is one layout unit (``hmb_pnr_ra2``). Its global route ended with
+congestion at 40% utilization, and its detailed route ran out of memory at
+30%. About 30,000 cells were mapped, of which 3,266 were flops that took 29%
+of the area. Most of the rest were compares, in the class stage (four cells
+against the 32 stored cells per cycle, 22 bits each) and in the eight
+evaluators (two sets of 32 class compares each), and the wide selects behind
+them.
+
+Two cuts were made. Neither changes a cycle of the solver or a result.
+
+* The evaluators kept the cells chosen as row and as column lines, for the
+  current ordering and for the best success, which is 128 flops each. They
+  now keep the best ordering word in 8 flops, and the emitter replays it
+  from the classes to find the lines again. The merge used to gather 67 bits
+  from each evaluator into one 8-way select, which was the widest
+  many-to-one select of the unit. It now compares 12-bit keys and selects
+  one 8-bit ordering. Each evaluator also selects the row or the column
+  classes by its choice ahead of one set of compares, instead of running
+  both sets and picking a result.
+* The state copy held every stored row in 14 bits and every IO in 8 bits.
+  It now holds the ``row_bits`` and ``io_bits`` of the widest memory of the
+  build, 8 and 5 bits in the pnr build and 10 and 8 bits in the full build.
+  The class compares, the row and IO selects of the emitter and the lists
+  shrink with it. An assertion checks that the dropped bits of a taken state
+  are zero.
+
+Eight evaluators and four class lanes were kept. With fewer, the search or
+the class stage would take more cycles per state, and the report of the last
+of eight final states taken together would leave less of the 1,024-cycle
+limit for publishing the final state. The hand-over select of the
+state copy and the copy itself were kept, because a slot may start its next
+memory while the previous state is still being solved.
+
+The figures are listed below. The netlist and timing steps of ``make
+synth-unit SYNTH_UNIT=ra2 SYNTH_BUILD=pnr`` measured the unit, and the RA
+bench's ``report_latency`` case of ``make test-ra`` and the ``ra2_latency``
+case of ``make test-top`` measured the latency, which was the same for every
+memory before and after. The unit was not laid out with the cuts.
+
+.. list-table:: RA2 unit synthesis (``make synth-unit SYNTH_UNIT=ra2 SYNTH_BUILD=pnr``)
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - Evaluator cut
+     - Both cuts
+   * - Cells
+     - 29,946
+     - 26,198
+     - 22,307
+   * - Flops
+     - 3,266
+     - 2,202
+     - 1,878
+   * - Area
+     - 4,154 um2
+     - 3,427 um2
+     - 2,899 um2
+   * - Worst setup slack, slow corner, before placement
+     - +493 ps
+     - +493 ps
+     - +493 ps
+   * - Worst register-to-register slack
+     - +1,110 ps
+     - +1,043 ps
+     - +1,074 ps
+   * - Worst last fail to report (``report_latency``)
+     - 823 cycles
+     - 823 cycles
+     - 823 cycles
+   * - Worst report after the last fail or OP (``ra2_latency``)
+     - 283 cycles
+     -
+     - 283 cycles
+
+The area dropped by 30% and the flops by 43%. The worst path of every run is
+the state version at the input to ``fault_take``, which the cuts do not
+touch. The worst register-to-register path moved from the class stage to
+the replay step of the emitter.
+
 5. Gate-Level Test
 ==================
 

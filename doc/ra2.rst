@@ -74,6 +74,14 @@ previous one is still being solved and written back.
 The grant goes to the first requesting slot after the last one served, in
 ascending slot order with wrap-around.
 
+A failing row is always below its memory's ``rows`` and an IO below its
+``width``. The copy therefore keeps only the low ``row_bits`` of each stored
+row and the low ``io_bits`` of each IO, taken from the widest memory of the
+build's descriptor table, and the rest of the solver works on these widths.
+The full build keeps 10 row bits and 8 IO bits, the pnr build 8 and 5.
+``a_cell_in_width`` and the two must-line checks assert that the dropped bits
+of a taken state are zero.
+
 A state that is not final is never reported. Its search is dropped as soon
 as its slot publishes a newer version, and the solver returns to the
 round robin. The search of a final state always runs to the end.
@@ -118,10 +126,11 @@ when one of the following holds:
   fewer spares, which drops the ordering because it cannot win.
 
 The next ordering is loaded in the cycle that closes the current one. Each
-evaluator keeps its best success (steps, round, rows used and the cells chosen
-as row and as column lines). When all evaluators are idle, the merge picks
-the success with the fewest steps, then the lowest round, then the lowest
-evaluator index, which is the lowest rank overall.
+evaluator keeps its best success as the number of steps and the ordering
+word. When all evaluators are idle, the merge picks the success with the
+fewest steps, then the lowest ordering word, which is the lowest rank overall.
+No two evaluators hold the same ordering, so the merge needs one 12-bit
+compare per pair of evaluators and passes on an 8-bit ordering.
 
 3.4 Verdict
 -----------
@@ -169,6 +178,13 @@ them, and then the single cells in store order. The single cells take the row
 choices the search left unused before any column. One line is emitted per
 cycle.
 
+The searched lines are found again by replaying the winning ordering. The
+emitter takes the same steps as the evaluator did, from the same classes, so
+it picks the same cells. A step always picks the first uncovered cell, and
+every cell before it is covered, so the picks come in store order. The
+evaluators therefore keep no chosen cells, and the replay takes no cycle
+beyond the one per line that the emission already needs.
+
 3.6 Write-back and report
 -------------------------
 
@@ -204,18 +220,20 @@ The main registers are listed below.
      - 8 x 19
      - Active flag, last version taken, memory ID and run mode per slot.
    * - State copy
-     - 889
-     - Cells, must-repair lines, spares left and flags of the job.
+     - 745
+     - Cells, must-repair lines, spares left and flags of the job, with the
+       address widths of the full build (559 bits in the pnr build).
    * - Classes
      - 320
      - Row and column class of each of the 32 cells.
    * - Evaluator
-     - 8 x 192
-     - Current ordering, covered cells and chosen cells, and the best
-       success with its chosen cells.
+     - 8 x 62
+     - Current ordering, round, step count and covered cells, and the steps
+       and ordering of the best success.
    * - Emission
-     - 212
-     - Cells left to emit and the row and IO lists.
+     - 188
+     - Replayed ordering, covered cells, single cells left to emit, and the
+       row and IO lists.
    * - Write-back
      - 257
      - Lists, spare counts and the word being updated.
@@ -224,8 +242,10 @@ The main registers are listed below.
 =========
 
 Every step of an evaluator is a priority encoder over the uncovered
-non-single cells, a 5-bit class select and 32 class compares. The step path
-does not depend on the number of evaluators. The cycle counts per phase are
+non-single cells, a 5-bit class select and 32 class compares. The choice of
+the step selects the row or the column classes ahead of the compares, so
+each evaluator has one set of compares. The step path does not depend on the
+number of evaluators, and the replay in the emitter has the same path. The cycle counts per phase are
 given below for four spare rows and four spare columns.
 
 .. list-table:: Cycles per phase
@@ -308,6 +328,12 @@ specification's 1,024 cycles while the final state is published within about
      - A taken state has at most four spare rows and four spare columns left.
    * - ``a_state_mem``
      - A taken state names the memory started on its slot.
+   * - ``a_cell_in_width``
+     - A valid cell of a taken state has no row or IO bit above the widths the
+       copy keeps.
+   * - ``a_must_row_in_width``, ``a_must_col_in_width``
+     - A valid must-repair line of a taken state has no bit above the width
+       the copy keeps.
    * - ``a_report_after_release``
      - A memory is reported only after its final state was released.
    * - ``a_req_held``
