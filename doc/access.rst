@@ -80,7 +80,7 @@ The ports of ``hmb_csr`` are listed below.
      - Command pulse, enables, budget and CTRL.ABORT_STOP to the scheduler, status and counters back.
    * - ``uc``
      - ``hmb_uc_if.csr``
-     - Microcode store port. ``word`` 0 selects UC_OPS, 1 selects UC_CTRL. ``ready`` reports the sequencer tables current.
+     - Microcode store port, driven from registers. ``word`` 0 selects UC_OPS, 1 selects UC_CTRL, ``strb`` gives the bytes written. ``ready_next`` reports the sequencer tables current from the next cycle.
    * - ``rrf``
      - ``hmb_rrf_if.req_port``
      - Register access port of the repair register file.
@@ -108,8 +108,8 @@ The ports of ``hmb_csr`` are listed below.
 
 The slave launches the register request in the setup cycle of a transfer. The
 register file takes it in the first access cycle and answers in the second,
-so a transfer has one wait state unless the register file holds it. The
-answer reaches ``pready``, ``prdata`` and ``pslverr`` without further logic
+so a transfer has one wait state unless the register file holds it or the
+read is slower (4.1, 4.3). The answer reaches ``pready``, ``prdata`` and ``pslverr`` without further logic
 except the reset gate.
 
 The register file holds a request, which adds wait states, in the cases
@@ -173,7 +173,7 @@ The register file resolves the cases below, which the map leaves open.
    * - RRF_CMD with a value other than 1 or 2
      - No action and no error.
    * - UC_OPS or UC_CTRL write with some strobes low
-     - The other bytes are read from the store in the same cycle and written back.
+     - The sequencer keeps the other bytes of the stored word.
    * - FLOG_CTRL above 96
      - Reads back as written. The log is given 96.
    * - Refused read (FLOG_DATA while BUSY is set and STOPPED is not)
@@ -181,19 +181,23 @@ The register file resolves the cases below, which the map leaves open.
    * - FLOG registers with ``FAIL_LOG_EN`` at 0
      - Read as zero. Writes to FLOG_CTRL and FLOG_PTR complete without error and change nothing. FLOG_DATA is refused while busy as above.
 
-The microcode store must return ``uc.rdata`` for ``uc.elem`` and ``uc.word`` in
-the same cycle, because reads and partial writes use it in the cycle they are
-taken.
+A microcode access is registered onto ``uc`` in the cycle after the take.
+The sequencer writes the store in that cycle and registers the addressed word
+as ``uc.rdata``, which the register file samples in the next cycle, so a read
+is answered three cycles after the take and has three wait states. No request
+of either port is taken while a microcode read is out. A write is answered in
+the cycle after the take like any other.
 
 4.2 Commands
 ------------
 
 A write to CMD is passed to the scheduler as a one-cycle ``run.cmd_valid``
 pulse with the opcode in ``run.cmd``. The pulse comes one cycle after the
-register file takes the write when ``uc.ready`` is high in the cycle of the
-take. Otherwise the command waits in the register file until ``uc.ready`` is
-high, and the pulse follows one cycle later. The sequencer drops ``uc.ready``
-for four cycles after every microcode store write, so the wait is at most four
+register file takes the write when ``uc.ready_next`` is high and no microcode
+write is on ``uc`` in the cycle of the take. Otherwise the command waits in
+the register file until both hold, and the pulse follows one cycle later. The
+sequencer drops ``uc.ready_next`` for three cycles after every microcode store
+write, which reaches it one cycle after the take, so the wait is at most four
 cycles. The scheduler decides whether the command is taken, so a write to CMD
 never returns an error.
 
@@ -409,13 +413,15 @@ checkers check the properties listed below.
    * - ``hmb_csr_sva``
      - At most one acknowledge per cycle, TAP never answered in the cycle APB is.
    * - ``hmb_csr_sva``
-     - ``run.cmd_valid`` is a single-cycle pulse and comes only after ``uc.ready`` was high, no microcode write while busy or while a command waits, no enable bit above the build's collars.
+     - ``run.cmd_valid`` is a single-cycle pulse and comes only while ``uc.ready`` is high, no microcode write while busy or while a command waits, no enable bit above the build's collars.
    * - ``hmb_csr_sva``
      - RRF request held until grant, read data only while an RRF_CMD read is waiting for it.
    * - ``hmb_csr_sva``
      - No RRF write request holds a valid spare at or above the ``rows`` or ``width`` of its collar (``a_rrf_write_in_memory``), and a refused write ends the access without a request (``a_rrf_refused_no_request``).
    * - ``hmb_csr_sva``
      - One fail log read at a time, ``diag.rd_valid`` only while a read waits, no acknowledge while it waits, acknowledge in the cycle after the entry returns.
+   * - ``hmb_csr_sva``
+     - A microcode read is answered exactly three cycles after its take, with ``uc.elem`` and ``uc.word`` held, no take and no acknowledge in between, and never a read and a write on ``uc`` together.
    * - ``hmb_tap_cdc_sva``
      - Request and its fields held until the acknowledge is seen or a cancel, no new request while the acknowledge is seen high, request dropped after the acknowledge.
    * - ``hmb_tap_cdc_sva``

@@ -262,6 +262,12 @@ as they are while BUSY is set. A read of FLOG_DATA for an entry below COUNT
 waits for the fail log, which adds wait states on APB and delays READY on the
 TAP.
 
+A read of UC_OPS or UC_CTRL is answered three cycles after the register file
+takes it, two cycles later than other registers, so it has three wait states
+on APB and neither port is served in between. A write to them is answered
+like any other write and reaches the microcode store one cycle after it is
+taken, with the bytes whose strobes are low kept from the store.
+
 4.2 Map
 -------
 
@@ -462,13 +468,12 @@ ERROR.CMD. An unknown or refused opcode also
 sets ERROR.CMD. An ABORT while idle does nothing.
 
 A command reaches the scheduler only when the sequencer's tables reflect every
-microcode write, which they do four cycles after a UC_OPS or UC_CTRL write. A
-CMD write that follows a microcode write by four cycles or fewer is therefore
-held in the register file, for at most four cycles. This covers a microcode
-write over one port followed at once by a command over the other. BUSY is set
-from the cycle after the command write, or after the command has been held,
-until the command ends. At every end IRQ.DONE is set. The power-on sequence
-(11.5) also holds BUSY.
+microcode write. A CMD write that follows a UC_OPS or UC_CTRL write by four
+cycles or fewer is therefore held in the register file, for at most four
+cycles. This covers a microcode write over one port followed at once by a
+command over the other. BUSY is set from the cycle after the command write,
+or after the command has been held, until the command ends. At every end
+IRQ.DONE is set. The power-on sequence (11.5) also holds BUSY.
 
 5.2 Scheduling
 --------------

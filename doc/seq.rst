@@ -60,26 +60,31 @@ build's slot count.
 ==================
 
 The store is a register array reset to zero. A write with ``uc.we`` set
-replaces the word selected by ``uc.elem`` and ``uc.word`` (0 for UC_OPS, 1 for
-UC_CTRL). ``uc.rdata`` is combinational and returns the selected word in the
-same cycle. Reserved UC_CTRL bits are not stored and read as zero. All 32 bits
-of UC_OPS are stored because a pause element uses the whole word as its
-length. The store accepts writes at any time, so the register file must block
-them while a slot is busy.
+replaces the bytes of the word selected by ``uc.elem`` and ``uc.word`` (0 for
+UC_OPS, 1 for UC_CTRL) whose ``uc.strb`` bits are set, and keeps the others.
+``uc.rdata`` is a register that holds the word selected in the previous cycle,
+so no path runs from the register file through the store and back to it.
+Reserved UC_CTRL bits are not stored and read as zero. All 32 bits of UC_OPS
+are stored because a pause element uses the whole word as its length. The
+store accepts writes at any time, so the register file must block them while
+a slot is busy.
 
 The walker tables are rebuilt from the store in four registered stages.
 ``uc.ready`` is low for the four cycles after every cycle with ``uc.we`` set,
 and for four cycles after reset. The tables reflect every write once
 ``uc.ready`` is high again. A slot must not be started while ``uc.ready`` is
-low, so the register file holds a CMD write until ``uc.ready`` is high.
+low. ``uc.ready_next`` rises one cycle ahead of ``uc.ready``. The register
+file sends a held command to the scheduler on ``uc.ready_next``, because the
+command passes a register on the way and reaches a slot no earlier than the
+next cycle.
 
 ``uc.program_ok`` is low while the stored program breaks the rule of the
 interface specification (7.2) on looping pauses of length zero. For every
 element up to the end of the program, the third stage checks whether the
 element is such a pause and its successor or clamped loop target, with
-transparent pauses skipped, is a different one. The fourth stage registers
-the result, so ``uc.program_ok`` is valid whenever ``uc.ready`` is high. The
-register file refuses TEST, REPAIR and DIAG while it is low, and a slot is
+transparent pauses skipped, is a different one. That stage registers one
+flag per element and ``uc.program_ok`` is their NOR, so it is valid whenever
+``uc.ready_next`` is high. The register file refuses TEST, REPAIR and DIAG while it is low, and a slot is
 never started on such a program.
 
 4. Issue Timing
@@ -303,7 +308,9 @@ and slot 0) and ``hmb_agen_sva`` check the properties below.
        ``uc.program_ok`` are high, and SELECT is issued in the start cycle.
    * - Table readiness
      - ``uc.ready`` is low for four cycles after a store write and high again
-       after four cycles without one.
+       after four cycles without one. ``uc.ready_next`` leads it by one cycle
+       unless a write intervenes, and ``uc.program_ok`` holds once
+       ``uc.ready_next`` is high.
    * - Stop
      - An abort or halt of a running or stopped slot gives END in the next
        lane cycle.
@@ -343,7 +350,10 @@ The tests cover every algorithm of the march table, both orders and directions
 with every background, single-word memories, loops and pauses of every length
 including zero, eight slots at once with back-to-back memories, abort and
 halt, fail attribution and dropped fails, a start in the first cycle with
-``uc.ready`` high after a rewrite of the whole store, and diagnosis stops. The
+``uc.ready`` high after a rewrite of the whole store, byte-masked store writes
+with the registered readback (``test_store_masked_write``), the lead of
+``uc.ready_next`` and the program check behind it (``test_ready_next``), and
+diagnosis stops. The
 stop tests hold slot 0 at an element boundary, at a direction reversal, inside
 a loop, inside a pause, before every issue cycle of a short program (END
 included), and leave it by resume, abort and halt. A stop after END is shown

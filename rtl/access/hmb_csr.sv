@@ -193,7 +193,8 @@ module hmb_csr
   // ===========================================================================
   // Each slave keeps req high in the cycle of its ack, so a slave is never
   // taken while its ack is out. APB wins a tie and the TAP is taken in the
-  // following cycle. Nothing is taken while a fail log read is out.
+  // following cycle. Nothing is taken while a fail log read or a microcode
+  // read is out.
   logic                   apb_ack_q;
   logic                   tap_ack_q;
   logic                   apb_take;
@@ -202,6 +203,7 @@ module hmb_csr
   logic                   rrf_busy;
   logic                   cmd_wait_q;
   logic                   flog_wait;
+  logic                   uc_wait;
   logic                   req_write;
   logic     [ REG_AW-1:0] req_addr;
   logic     [ WORD_W-1:0] req_wdata;
@@ -230,8 +232,8 @@ module hmb_csr
   assign apb_hold = (rrf_busy & apb_rrf_range) | (cmd_open & apb_cmd);
   assign tap_hold = (rrf_busy & tap_rrf_range) | (cmd_open & tap_cmd);
 
-  assign apb_take = apb.req & ~apb_ack_q & ~apb_hold & ~flog_wait;
-  assign tap_take = tap.req & ~tap_ack_q & ~tap_hold & ~apb_take & ~flog_wait;
+  assign apb_take = apb.req & ~apb_ack_q & ~apb_hold & ~flog_wait & ~uc_wait;
+  assign tap_take = tap.req & ~tap_ack_q & ~tap_hold & ~apb_take & ~flog_wait & ~uc_wait;
   assign take = apb_take | tap_take;
 
   assign req_write = apb_take ? apb.write : tap.write;
@@ -367,7 +369,6 @@ module hmb_csr
         read_only = 1'b1;
       end
       SEL_UC: begin
-        rd_data   = uc.rdata;
         idle_only = 1'b1;
       end
       SEL_RRF_ADDR: begin
@@ -457,10 +458,14 @@ module hmb_csr
   // Answer
   // ===========================================================================
   // A fail log read is answered in the cycle after the log returns the
-  // entry, every other request in the cycle after it is taken. Refused
-  // requests and writes return zero.
+  // entry, a microcode read three cycles after it is taken, and every other
+  // request in the cycle after it is taken. Refused requests and writes
+  // return zero.
   logic [WORD_W-1:0] rdata_q;
   logic              err_q;
+  logic              uc_read;
+  logic              uc_done_q;
+  logic              uc_tap_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -469,13 +474,18 @@ module hmb_csr
       rdata_q   <= '0;
       err_q     <= 1'b0;
     end else begin
-      apb_ack_q <= (apb_take & ~flog_fetch) | (flog_done & ~flog_done_tap);
-      tap_ack_q <= (tap_take & ~flog_fetch) | (flog_done & flog_done_tap);
+      apb_ack_q <= (apb_take & ~flog_fetch & ~uc_read) | (flog_done & ~flog_done_tap)
+          | (uc_done_q & ~uc_tap_q);
+      tap_ack_q <= (tap_take & ~flog_fetch & ~uc_read) | (flog_done & flog_done_tap)
+          | (uc_done_q & uc_tap_q);
       if (take) begin
         rdata_q <= (req_write | req_err) ? '0 : rd_data;
         err_q   <= req_err;
       end else if (flog_done) begin
         rdata_q <= flog_word;
+        err_q   <= 1'b0;
+      end else if (uc_done_q) begin
+        rdata_q <= uc.rdata;
         err_q   <= 1'b0;
       end
     end
@@ -538,8 +548,10 @@ module hmb_csr
   logic    cmd_refused;
   logic    cmd_refused_q;
 
+  logic    uc_ready;
+
   assign cmd_write = write_en & (req_sel == SEL_CMD) & req_wstrb[0];
-  assign cmd_send = (cmd_write | cmd_wait_q) & uc.ready;
+  assign cmd_send = (cmd_write | cmd_wait_q) & uc_ready;
 
   // A test command is refused while the microcode breaks the zero-length
   // pause rule, because the sequencer cannot run it without gaps.
@@ -555,7 +567,7 @@ module hmb_csr
     end else begin
       cmd_valid_q   <= cmd_send & ~cmd_refused;
       cmd_refused_q <= cmd_send & cmd_refused;
-      cmd_wait_q    <= (cmd_write | cmd_wait_q) & ~uc.ready;
+      cmd_wait_q    <= (cmd_write | cmd_wait_q) & ~uc_ready;
       if (cmd_write) begin
         cmd_q <= opcode_e'(req_wdata[3:0]);
       end
@@ -638,10 +650,61 @@ module hmb_csr
   // ===========================================================================
   // Microcode store port
   // ===========================================================================
-  assign uc.elem  = req_addr[3+:ELEM_W];
-  assign uc.word  = req_addr[2];
-  assign uc.we    = write_en & (req_sel == SEL_UC);
-  assign uc.wdata = (uc.rdata & ~req_mask) | (req_wdata & req_mask);
+  // Every signal to the sequencer comes from a register and the sequencer
+  // registers its readback, so no path runs from here through the store and
+  // back within a cycle. The sequencer merges the write strobes itself and
+  // writes the store in the cycle after the write is taken. A read samples
+  // the readback two cycles after it is taken.
+  logic              uc_access;
+  logic              uc_we_q;
+  logic              uc_read_q;
+  logic [ELEM_W-1:0] uc_elem_q;
+  logic              uc_word_q;
+  logic [WORD_W-1:0] uc_wdata_q;
+  logic [STRB_W-1:0] uc_strb_q;
+
+  assign uc_access = take & ~req_err & (req_sel == SEL_UC);
+  assign uc_read   = uc_access & ~req_write;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      uc_we_q    <= 1'b0;
+      uc_read_q  <= 1'b0;
+      uc_done_q  <= 1'b0;
+      uc_tap_q   <= 1'b0;
+      uc_elem_q  <= '0;
+      uc_word_q  <= 1'b0;
+      uc_wdata_q <= '0;
+      uc_strb_q  <= '0;
+    end else begin
+      uc_we_q   <= uc_access & req_write;
+      uc_read_q <= uc_read;
+      uc_done_q <= uc_read_q;
+      if (uc_access) begin
+        uc_tap_q   <= ~apb_take;
+        uc_elem_q  <= req_addr[3+:ELEM_W];
+        uc_word_q  <= req_addr[2];
+        uc_wdata_q <= req_wdata;
+        uc_strb_q  <= req_wstrb;
+      end
+    end
+  end
+
+  assign uc_wait  = uc_read_q | uc_done_q;
+  assign uc.we    = uc_we_q;
+  assign uc.elem  = uc_elem_q;
+  assign uc.word  = uc_word_q;
+  assign uc.wdata = uc_wdata_q;
+  assign uc.strb  = uc_strb_q;
+
+  // A command is sent when the tables will be current in the cycle it
+  // reaches the scheduler. The sequencer's ready_next cannot see a write
+  // still on its way, so that write holds the command here.
+  assign uc_ready = uc.ready_next & ~uc_we_q;
+
+  // the current-table flag serves the checkers only
+  logic unused_ready;
+  assign unused_ready = uc.ready;
 
   // ===========================================================================
   // Repair register file access

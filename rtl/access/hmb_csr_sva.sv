@@ -22,6 +22,12 @@ module hmb_csr_sva
     input logic                        busy,
     input logic      [MAX_COLLARS-1:0] enable,
     input logic                        uc_we,
+    input logic      [     ELEM_W-1:0] uc_elem,
+    input logic                        uc_word,
+    input logic                        take,
+    input logic                        uc_read,
+    input logic                        uc_read_q,
+    input logic                        uc_done,
     input logic                        rrf_req,
     input logic                        rrf_we,
     input logic      [   COLLAR_W-1:0] rrf_addr,
@@ -78,7 +84,7 @@ module hmb_csr_sva
 
   // a command reaches the scheduler only on current sequencer tables
   a_cmd_ready :
-  assert property (cmd_valid |-> $past(uc_ready));
+  assert property (cmd_valid |-> uc_ready);
 
   a_cmd_wait_not_valid :
   assert property (!(cmd_wait && cmd_valid));
@@ -136,6 +142,26 @@ module hmb_csr_sva
   a_flog_answered :
   assert property (flog_wait && flog_rd_valid |=> apb_ack || tap_ack);
 
+  // ===========================================================================
+  // Microcode reads
+  // ===========================================================================
+  // The address is held while the sequencer registers the readback, and the
+  // read is answered exactly three cycles after it is taken.
+  a_uc_read_sequence :
+  assert property (uc_read |=> uc_read_q ##1 uc_done ##1 (apb_ack || tap_ack));
+
+  a_uc_read_held :
+  assert property (uc_read_q |=> $stable({uc_elem, uc_word}));
+
+  a_uc_one_request :
+  assert property (!(uc_we && uc_read_q));
+
+  a_uc_no_ack :
+  assert property (uc_read_q || uc_done |-> !apb_ack && !tap_ack);
+
+  a_uc_no_take :
+  assert property (uc_read_q || uc_done |-> !take);
+
 endmodule
 
 bind hmb_csr hmb_csr_sva u_csr_sva (
@@ -151,6 +177,12 @@ bind hmb_csr hmb_csr_sva u_csr_sva (
     .busy         (run.busy),
     .enable       (run.enable),
     .uc_we        (uc.we),
+    .uc_elem      (uc.elem),
+    .uc_word      (uc.word),
+    .take         (take),
+    .uc_read      (uc_read),
+    .uc_read_q    (uc_read_q),
+    .uc_done      (uc_done_q),
     .rrf_req      (rrf.req),
     .rrf_we       (rrf.we),
     .rrf_addr     (rrf.addr),

@@ -9,8 +9,10 @@ interface hmb_uc_if;
   logic [ELEM_W-1:0] elem;
   logic              word;
   logic [      31:0] wdata;
+  logic [       3:0] strb;
   logic [      31:0] rdata;
   logic              ready;
+  logic              ready_next;
   logic              program_ok;
 
   modport csr(
@@ -18,8 +20,10 @@ interface hmb_uc_if;
       output elem,
       output word,
       output wdata,
+      output strb,
       input rdata,
       input ready,
+      input ready_next,
       input program_ok
   );
 
@@ -28,8 +32,10 @@ interface hmb_uc_if;
       input elem,
       input word,
       input wdata,
+      input strb,
       output rdata,
       output ready,
+      output ready_next,
       output program_ok
   );
 endinterface

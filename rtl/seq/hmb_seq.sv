@@ -26,13 +26,30 @@ module hmb_seq
   // ===========================================================================
   // Microcode store
   // ===========================================================================
-  logic     [NUM_ELEMS-1:0][31:0] store_ops;
-  uc_ctrl_t [NUM_ELEMS-1:0]       store_ctrl;
-  uc_ctrl_t                       ctrl_wdata;
+  localparam int unsigned WORD_W = 32;
+  localparam int unsigned STRB_W = WORD_W / 8;
+
+  logic     [NUM_ELEMS-1:0][WORD_W-1:0] store_ops;
+  uc_ctrl_t [NUM_ELEMS-1:0]             store_ctrl;
+  logic     [   WORD_W-1:0]             store_word;
+  logic     [   WORD_W-1:0]             byte_mask;
+  logic     [   WORD_W-1:0]             merged;
+  uc_ctrl_t                             ctrl_wdata;
+
+  assign store_word = uc.word ? WORD_W'(store_ctrl[uc.elem]) : store_ops[uc.elem];
+
+  // byte-masked write
+  always_comb begin
+    for (int b = 0; b < STRB_W; b++) begin
+      byte_mask[8*b+:8] = {8{uc.strb[b]}};
+    end
+  end
+
+  assign merged = (store_word & ~byte_mask) | (uc.wdata & byte_mask);
 
   // Reserved control bits are not stored, so they read back as zero.
   always_comb begin
-    ctrl_wdata           = uc_ctrl_t'(uc.wdata);
+    ctrl_wdata           = uc_ctrl_t'(merged);
     ctrl_wdata.reserved1 = '0;
     ctrl_wdata.reserved2 = '0;
   end
@@ -52,14 +69,27 @@ module hmb_seq
       if (uc.word) begin
         store_ctrl[uc.elem] <= ctrl_wdata;
       end else begin
-        store_ops[uc.elem] <= uc.wdata;
-        ops_zero[uc.elem]  <= (uc.wdata == 32'd0);
-        ops_one[uc.elem]   <= (uc.wdata == 32'd1);
+        store_ops[uc.elem] <= merged;
+        ops_zero[uc.elem]  <= (merged == WORD_W'(0));
+        ops_one[uc.elem]   <= (merged == WORD_W'(1));
       end
     end
   end
 
-  assign uc.rdata = uc.word ? 32'(store_ctrl[uc.elem]) : store_ops[uc.elem];
+  // The readback is registered, so no path runs from the register file
+  // through the store and back within a cycle. The two units sit apart in
+  // the chip.
+  logic [WORD_W-1:0] rdata_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else begin
+      rdata_q <= store_word;
+    end
+  end
+
+  assign uc.rdata = rdata_q;
 
   // ===========================================================================
   // Walker tables
@@ -79,7 +109,9 @@ module hmb_seq
       .program_ok(uc.program_ok)
   );
 
-  // The register file holds a command while the tables are settling.
+  // The register file holds a command while the tables are settling. It
+  // sends one on uc.ready_next, because the command passes a register on its
+  // way to the scheduler and the tables are current when it arrives.
   logic [SETTLE_W-1:0] settle_q;
 
   always_ff @(posedge clk) begin
@@ -92,7 +124,8 @@ module hmb_seq
     end
   end
 
-  assign uc.ready = (settle_q == '0);
+  assign uc.ready      = (settle_q == '0);
+  assign uc.ready_next = (settle_q <= SETTLE_W'(1));
 
   // ===========================================================================
   // Slot contexts and generators

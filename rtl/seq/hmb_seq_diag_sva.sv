@@ -12,8 +12,9 @@ module hmb_seq_diag_sva
     input logic      rst_n,
     input logic      uc_we,
     input logic      uc_ready,
+    input logic      uc_ready_next,
     input logic      program_ok,
-    input logic      start     [NUM_SLOTS],
+    input logic      start        [NUM_SLOTS],
     input logic      stop,
     input logic      resume,
     input logic      stopped,
@@ -57,6 +58,17 @@ module hmb_seq_diag_sva
   a_ready_back :
   assert property (uc_we ##1 !uc_we [* SETTLE] |=> uc_ready);
 
+  // ready_next leads ready by exactly one cycle unless a write intervenes,
+  // and the program check is final once it is high
+  a_ready_next_ahead :
+  assert property (uc_ready_next && !uc_we |=> uc_ready);
+
+  a_ready_next_early :
+  assert property (!uc_ready_next |=> !uc_ready);
+
+  a_program_ok_final :
+  assert property (uc_ready_next && !uc_we |=> $stable(program_ok));
+
   // ===========================================================================
   // Diagnosis slot
   // ===========================================================================
@@ -79,16 +91,17 @@ bind hmb_seq hmb_seq_diag_sva #(
     .NUM_SLOTS(NUM_SLOTS),
     .SETTLE   (SETTLE)
 ) u_seq_diag_sva (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .uc_we     (uc.we),
-    .uc_ready  (uc.ready),
-    .program_ok(uc.program_ok),
-    .start     (slot.start),
-    .stop      (diag.stop),
-    .resume    (diag.resume),
-    .stopped   (diag.stopped),
-    .lane_kind (lanes.cmd[DIAG_SLOT].kind),
-    .fail_valid(afail.fail[DIAG_SLOT].valid),
-    .fail_last (afail.fail[DIAG_SLOT].last)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .uc_we        (uc.we),
+    .uc_ready     (uc.ready),
+    .uc_ready_next(uc.ready_next),
+    .program_ok   (uc.program_ok),
+    .start        (slot.start),
+    .stop         (diag.stop),
+    .resume       (diag.resume),
+    .stopped      (diag.stopped),
+    .lane_kind    (lanes.cmd[DIAG_SLOT].kind),
+    .fail_valid   (afail.fail[DIAG_SLOT].valid),
+    .fail_last    (afail.fail[DIAG_SLOT].last)
 );

@@ -270,12 +270,14 @@ module hmb_seq_table
     end
   end
 
+  // The program check is complete one cycle ahead of the launch record, in
+  // time for a command that the register file sends on uc.ready_next.
+  assign program_ok = !(|chained_q);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      launch     <= '0;
-      program_ok <= 1'b1;
+      launch <= '0;
     end else begin
-      program_ok   <= !(|chained_q);
       launch.skip  <= !first_q.done && zero_loop[first_q.elem];
       launch.first <= first_rec;
       if (!first_q.done && zero_loop[first_q.elem]) begin

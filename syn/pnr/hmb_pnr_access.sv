@@ -53,8 +53,10 @@ module hmb_pnr_access
     output logic [ELEM_W-1:0] uc_elem,
     output logic              uc_word,
     output logic [      31:0] uc_wdata,
+    output logic [       3:0] uc_strb,
     input  logic [      31:0] uc_rdata,
     input  logic              uc_ready,
+    input  logic              uc_ready_next,
     input  logic              uc_program_ok,
 
     // repair register file
@@ -127,8 +129,10 @@ module hmb_pnr_access
   assign uc_elem             = uc.elem;
   assign uc_word             = uc.word;
   assign uc_wdata            = uc.wdata;
+  assign uc_strb             = uc.strb;
   assign uc.rdata            = uc_rdata;
   assign uc.ready            = uc_ready;
+  assign uc.ready_next       = uc_ready_next;
   assign uc.program_ok       = uc_program_ok;
 
   // repair register file

@@ -15,8 +15,10 @@ module hmb_seq_tb
     input  logic [ELEM_W-1:0] uc_elem,
     input  logic              uc_word,
     input  logic [      31:0] uc_wdata,
+    input  logic [       3:0] uc_strb,
     output logic [      31:0] uc_rdata,
     output logic              uc_ready,
+    output logic              uc_ready_next,
     output logic              uc_program_ok,
 
     // slot control
@@ -73,8 +75,10 @@ module hmb_seq_tb
   assign uc.elem            = uc_elem;
   assign uc.word            = uc_word;
   assign uc.wdata           = uc_wdata;
+  assign uc.strb            = uc_strb;
   assign uc_rdata           = uc.rdata;
   assign uc_ready           = uc.ready;
+  assign uc_ready_next      = uc.ready_next;
   assign uc_program_ok      = uc.program_ok;
 
   assign diag.arm           = flog_arm;

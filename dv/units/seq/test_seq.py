@@ -100,6 +100,7 @@ class Bench:
         dut.uc_elem.value = 0
         dut.uc_word.value = 0
         dut.uc_wdata.value = 0
+        dut.uc_strb.value = 0xF
         dut.start.value = 0
         dut.mem.value = 0
         dut.rows.value = 0
@@ -643,6 +644,53 @@ async def test_store_readback(dut):
 
 
 @cocotb.test()
+async def test_store_masked_write(dut):
+    """A write with some byte strobes low keeps those bytes of the stored
+    word, and the readback follows the address one cycle later."""
+    bench = Bench(dut)
+    await bench.reset()
+    rng = random.Random(2)
+    ctrl_bits = 0x00FF07FF
+    stored = {}
+    for elem in range(NUM_ELEMS):
+        for word in (0, 1):
+            value = rng.getrandbits(32)
+            dut.uc_we.value = 1
+            dut.uc_elem.value = elem
+            dut.uc_word.value = word
+            dut.uc_wdata.value = value
+            dut.uc_strb.value = 0xF
+            await FallingEdge(dut.clk)
+            stored[elem, word] = value if word == 0 else value & ctrl_bits
+    for _ in range(4 * NUM_ELEMS):
+        elem = rng.randrange(NUM_ELEMS)
+        word = rng.randrange(2)
+        value = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        mask = sum(0xFF << (8 * b) for b in range(4) if strb >> b & 1)
+        dut.uc_we.value = 1
+        dut.uc_elem.value = elem
+        dut.uc_word.value = word
+        dut.uc_wdata.value = value
+        dut.uc_strb.value = strb
+        await FallingEdge(dut.clk)
+        merged = (stored[elem, word] & ~mask) | (value & mask)
+        stored[elem, word] = merged if word == 0 else merged & ctrl_bits
+        dut.uc_we.value = 0
+        await FallingEdge(dut.clk)
+        got = dut.uc_rdata.value.to_unsigned()
+        assert got == stored[elem, word], \
+            f"e{elem} w{word} strobes {strb:#x}: {got:#x} != {stored[elem, word]:#x}"
+    dut.uc_strb.value = 0xF
+    for (elem, word), want in stored.items():
+        dut.uc_elem.value = elem
+        dut.uc_word.value = word
+        await FallingEdge(dut.clk)
+        got = dut.uc_rdata.value.to_unsigned()
+        assert got == want, f"store e{elem} w{word}: {got:#x} != {want:#x}"
+
+
+@cocotb.test()
 async def test_march_table(dut):
     """Every algorithm of the march table, exact sequence and cycle count."""
     bench = Bench(dut)
@@ -1121,6 +1169,30 @@ async def test_zero_pause_chain(dut):
             assert job.end - job.start - START_TO_OP == len(expand(program, job.geom))
         # the flag falls again when a chained program follows
         await bench.load(refused[number])
+
+
+@cocotb.test()
+async def test_ready_next(dut):
+    """uc_ready_next rises exactly one cycle ahead of uc_ready after every
+    store write, and uc_program_ok is already final when it rises."""
+    bench = Bench(dut)
+    await bench.reset()
+    chained = [Element(ops=[(1, 0)]), pause_loop(1, 2), pause_loop(2, 1),
+               Element(ops=[(0, 0)], down=True, last=True)]
+    programs = [march("March C"), chained, march("MATS+"), chained]
+    for program in programs:
+        await bench.load(program, readback=False)
+        want_ok = int(not chained_zero_loops(padded(program)))
+        trace = []
+        for _ in range(TABLE_SETTLE + 2):
+            trace.append((int(dut.uc_ready_next.value), int(dut.uc_ready.value),
+                          int(dut.uc_program_ok.value)))
+            await FallingEdge(dut.clk)
+        # the trace starts in the cycle after the last write
+        want = [(int(n >= TABLE_SETTLE - 1), int(n >= TABLE_SETTLE)) for n in range(len(trace))]
+        assert [t[:2] for t in trace] == want, f"ready_next, ready: {trace}"
+        oks = {ok for ready_next, _, ok in trace if ready_next}
+        assert oks == {want_ok}, f"program_ok {oks} while ready_next, model {want_ok}"
 
 
 # =============================================================================
