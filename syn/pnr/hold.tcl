@@ -1,5 +1,5 @@
 # =============================================================================
-# hold.tcl : input clock reference and hold buffer cap
+# hold.tcl : input clock reference, macro hold margin, buffer cap
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -68,6 +68,25 @@ proc hmb_reference_inputs { } {
 }
 
 # -----------------------------------------------------------------------------
+# Macro hold margin
+# -----------------------------------------------------------------------------
+# Times in ps
+set ::hmb_macro_hold_margin 25
+
+# The repair adds hmb_macro_hold_margin of hold uncertainty at the clock pins
+# of the RAM macros and removes it afterwards, so the written SDC and the
+# signoff never see it. A macro clock pin sits deep in the clock tree, and in
+# the routed sequencer unit the write address of a tag history macro behind
+# five clock tree buffers lost about 20 ps of hold slack after the last repair.
+proc hmb_macro_clock_pins { } {
+  set macros [get_cells -quiet -hierarchical * -filter "is_memory"]
+  if { [llength $macros] == 0 } {
+    return {}
+  }
+  return [get_pins -quiet -of_objects $macros -filter "direction == input && is_clock"]
+}
+
+# -----------------------------------------------------------------------------
 # Repair
 # -----------------------------------------------------------------------------
 # The flow caps hold buffers at 20% of the instances, which the small units
@@ -78,5 +97,14 @@ if { [info procs hmb_flow_repair_timing_helper] == "" } {
 
 proc repair_timing_helper { args } {
   hmb_reference_inputs
+  set macro_clocks [hmb_macro_clock_pins]
+  if { [llength $macro_clocks] > 0 } {
+    set_clock_uncertainty -hold $::hmb_macro_hold_margin $macro_clocks
+    puts "hmb: $::hmb_macro_hold_margin ps more hold margin at\
+          [llength $macro_clocks] macro clock pins"
+  }
   hmb_flow_repair_timing_helper {*}$args -max_buffer_percent $::env(HMB_HOLD_BUFFER_PERCENT)
+  if { [llength $macro_clocks] > 0 } {
+    unset_clock_uncertainty -hold $macro_clocks
+  }
 }
