@@ -803,6 +803,9 @@ model. Their cases are listed below.
      - Checks
    * - ``uc_store_readback``
      - Every UC_OPS and UC_CTRL bit of the 16 elements, written and read back.
+   * - ``uc_store_strobes``
+     - UC_OPS and UC_CTRL writes with random byte strobes against a Python
+       merge of the stored word, and the two extra cycles of a microcode read.
    * - ``largest_program_slots``
      - A 16-element program of eight operations each, with every order,
        background and operation bit, and one element of each length from 1

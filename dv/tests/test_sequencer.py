@@ -255,6 +255,51 @@ async def uc_store_readback(dut):
     hmb_env.export_coverage("uc_store_readback")
 
 
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def uc_store_strobes(dut):
+    """UC_OPS and UC_CTRL writes with byte strobes low keep the other bytes of
+    the stored word, and a microcode read is answered two cycles later than a
+    read of another register (interface 4.1)."""
+    env = await powered(dut)
+    rng = random.Random("strobes")
+    stored = {}
+    for e in range(NUM_ELEMS):
+        for base, fields in ((REG["UC_OPS"], 0xFFFFFFFF), (REG["UC_CTRL"], UC_CTRL_FIELDS)):
+            value = rng.getrandbits(32)
+            await env.write(base + 8 * e, value)
+            stored[base + 8 * e] = (value & fields, fields)
+    failures = []
+    for _ in range(64):
+        addr = rng.choice(sorted(stored))
+        value = rng.getrandbits(32)
+        strb = rng.randrange(16)
+        mask = sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
+        old, fields = stored[addr]
+        want = ((old & ~mask) | (value & mask)) & fields
+        stored[addr] = (want, fields)
+        await env.write(addr, value, strb=strb)
+        got = await env.read(addr)
+        if got != want:
+            failures.append("%#05x after %#010x with pstrb %#x reads %#010x, expected %#010x"
+                            % (addr, value, strb, got, want))
+    for addr, (want, _) in sorted(stored.items()):
+        got = await env.read(addr)
+        if got != want:
+            failures.append("%#05x reads %#010x at the end, expected %#010x" % (addr, got, want))
+
+    start = env.cycle
+    await env.read(REG["ID"])
+    plain = env.cycle - start
+    start = env.cycle
+    await env.read(REG["UC_OPS"] + 8 * 5)
+    microcode = env.cycle - start
+    if microcode - plain != 2:
+        failures.append("a UC_OPS read took %d cycles, an ID read %d" % (microcode, plain))
+    assert not failures, "\n".join(failures[:20])
+    await final_checks(env)
+    hmb_env.export_coverage("uc_store_strobes")
+
 # =============================================================================
 # 2 Operation fields
 # =============================================================================
@@ -380,6 +425,7 @@ async def back_to_back(dut):
 # =============================================================================
 TESTS = [
     "uc_store_readback",
+    "uc_store_strobes",
     "largest_program_slots",
     "orders_every_collar",
     "loop_count_and_pauses",
