@@ -17,7 +17,7 @@ configuration includes ``syn/config.mk`` of the whole-design synthesis, so the
 platform, the pnr file list, ``HMB_RAM_MACROS``, the RAM macros, the floorplan
 utilization and the corners (``WC`` and ``BC``) are the same in both. It then
 sets the unit's wrapper as the top module. The access unit alone is laid out
-at 20% utilization, because its 2,106 ports need more pin positions than the
+at 20% utilization, because its 2,111 ports need more pin positions than the
 perimeter of a 40% die offers (1,608). The collars are laid out one at a
 time, because the 6,735 ports of all 16 needed a die at 10% utilization whose
 routing grid did not fit the machine's memory. Each unit keeps the parameters of
@@ -181,14 +181,25 @@ it was picked, and setup at the inputs is never easier than with the ideal
 edge. The output delays keep the ideal edge, which is the harder case for
 setup. A combinational path from an input to an output would be launched at
 the reference and captured at the ideal edge, so its hold check would be
-looser by the reference latency. The synthesized test bus has no such path,
-and the other units have not been checked for one. The skew between units is
-left to the top level.
+looser by the reference latency. The units that have such paths are listed
+in 3.5. The skew between units is left to the top level.
 
 The flow's hold repair inserts the buffers that are still needed, with its
 buffer cap raised to 100% of the instances (``syn/pnr/hold.tcl``) because
 the small units with macros exceed the flow's default of 20%. The hold margin
-is 10 ps. The repair stops the run with an error when it reaches the cap.
+is 10 ps, and 35 ps at the RAM macros. The repair stops the run with an error
+when it reaches the cap.
+
+In the routed sequencer unit the write address of a tag history macro missed
+hold by 9.6 ps (TNS -59.1 ps) at signoff with the 10 ps margin. The macro's
+clock pin sits behind five clock tree buffers, so its clock arrival moved by
+about 20 ps between the global routing estimate, which the last repair works
+on, and the extracted parasitics. ``syn/pnr/hold.tcl`` therefore adds 25 ps
+of hold uncertainty at the clock pins of the RAM macros before each repair
+and removes it afterwards. The repair then buffers the paths into the macros
+for 35 ps, while the written SDC and the signoff check them without the
+uncertainty. The clock is not changed. The sequencer layout has not been run
+again with this margin.
 
 The first stage of every hop pipeline of the test bus samples a unit input
 with no logic in between. With the ideal edge that unit stopped in clock tree
@@ -244,6 +255,168 @@ The exceptions are listed below. They apply only where both clocks exist.
 
 No clock group is declared, so a crossing that bypasses the handshake is
 still timed and shows up as a failing path.
+
+3.5 Port-to-port paths
+----------------------
+
+A combinational path from an input to an output of a layout unit is timed
+with both port delays, which leaves the unit 833 ps of the clock. In the chip
+the path starts at a register of one unit and ends at a register of another,
+so the wires on both sides need their share as well. ``syn/port_paths.tcl``
+links every unit module of the netlist of ``make synth-pnr`` as the top in
+turn and lists every input bit that reaches an output bit through logic
+alone, with the delay of its longest path at the slow corner, without wires.
+It was run with OpenSTA outside the make targets, on the netlists before and
+after the microcode readback was registered. The wrappers in ``syn/pnr/``
+only connect these modules to plain ports. The collar wrapper also ties the
+collar ID, so the paths from ``collar_id`` are left out below, and the access
+unit is the APB slave, the TAP and the register file, whose paths between
+them all start or end at registers.
+
+A path that stays is held by ``set_max_delay`` in ``syn/hmb_top.sdc`` to a
+share of the unit's 833 ps, with its reason beside it. The shares are 200 ps
+for a gate or two, 500 ps for decode and arbitration logic and 700 ps for the
+collar's functional data path. The paths are listed below by port group, with
+the number of bit paths and the longest delay of the group. The collar rows
+count the bit paths of all 15 collar modules.
+
+.. list-table:: Input-to-output paths of the layout units (``make synth-pnr``, ``syn/port_paths.tcl``)
+   :header-rows: 1
+   :widths: 10 26 26 8 8 22
+
+   * - Unit
+     - From
+     - To
+     - Bits
+     - Delay (ps)
+     - Disposition
+   * - ``seq``
+     - ``uc_elem``, ``uc_word``
+     - ``uc_rdata``
+     - 160
+     - 414
+     - Removed, the readback is registered.
+   * - ``access``
+     - ``uc_rdata``
+     - ``uc_wdata``
+     - 32
+     - 30
+     - Removed, the sequencer merges the strobes.
+   * - ``access``
+     - ``run_busy``, ``run_stopped``
+     - ``uc_we``
+     - 2
+     - 230
+     - Removed, ``uc`` is driven from registers.
+   * - ``access``
+     - ``rst_n``
+     - ``pready``
+     - 1
+     - 71
+     - Kept, 200 ps. No transfer completes in a reset cycle.
+   * - ``fuse``
+     - ``rst_n``
+     - ``efuse_prog``
+     - 1
+     - 118
+     - Kept, 200 ps. A reset ends a program pulse at once.
+   * - ``collar_0`` to ``collar_15``
+     - ``func_req``, ``func_we``, ``func_addr``, ``func_wdata``, ``func_wmask``
+     - ``mem_req``, ``mem_we``, ``mem_addr``, ``mem_spare_row_en``, ``mem_spare_row``, ``mem_wdata``, ``mem_wmask``
+     - 3,811
+     - 329
+     - Kept, 700 ps. The functional access passes the test mux and the repair
+       on its way to the SRAM beside the collar.
+   * - ``collar_0`` to ``collar_15``
+     - ``mem_rdata``
+     - ``func_rdata``
+     - 1,628
+     - 297
+     - Kept, 700 ps. The read data passes the column repair.
+   * - ``collar_0`` to ``collar_15``
+     - ``hop_cmd``, ``repair_done``, ``rst_n``
+     - ``func_busy``, ``mem_req``, ``mem_we``
+     - 540
+     - 274
+     - Kept, 500 ps. A SELECT, repair-done and reset block the functional
+       request in the cycle they arrive.
+   * - ``ra1_0``, ``ra1_1``
+     - ``abort_stop_en``
+     - ``halt``
+     - 1
+     - 22
+     - Kept, 200 ps. CTRL.ABORT_STOP gates the early abort halt.
+   * - ``ra2``
+     - ``fault_state``
+     - ``slot_released``
+     - 34
+     - 325
+     - Kept, 500 ps. A slot is released in the cycle RA2 takes its final
+       fault state.
+   * - ``rrf``
+     - ``req``, ``addr``
+     - ``gnt``
+     - 27
+     - 297
+     - Kept, 500 ps. A port is granted in the cycle of its request, which the
+       four-cycle register port wait (interface 11.1) relies on.
+   * - ``sched``
+     - ``diag_stopped``, ``load_busy``, ``load_rrf_ready``, ``run_cmd_open``
+     - ``run_stopped``, ``run_busy``
+     - 4
+     - 94
+     - Kept, 200 ps. Status follows its sources in the same cycle.
+   * - ``sched``
+     - ``load_busy``, ``load_rrf_ready``, ``run_budget``, ``run_rrf_access``
+     - ``rrf_req``
+     - 13
+     - 329
+     - Kept, 500 ps. The scheduler asks for the register file port in the
+       cycle it needs it.
+   * - ``sched``
+     - ``run_abort_stop_en``
+     - ``slot_abort_stop_en``
+     - 1
+     - 21
+     - Kept, 200 ps. Pass-through of CTRL.ABORT_STOP.
+
+The test bus, fail log, distribution and TAP have no such path, and neither
+have the sequencer and the register file once the readback is registered.
+
+Three of the kept groups still run through a unit and back to the one they
+came from, as the store readback did: the register file grant returns to
+each requester, ``run_cmd_open`` of the access unit returns from the
+scheduler as ``run_busy``, and the scheduler's register file request returns
+as its grant through the register file, so its two shares add up to
+1,000 ps. They carry a few gates each instead of a store multiplexer.
+Registering them would move the register port wait or BUSY by a cycle, which
+the specification fixes, so they are budgeted and left unchanged.
+
+``make synth-pnr`` on this change gave the figures below, on a machine shared
+with other builds and layout runs. The sequencer and access rows compare the
+units with the run before the change.
+
+.. list-table:: Synthesis with the registered readback (``make synth-pnr``)
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Build cells, flops, area
+     - 166,951, 21,149, 23,986 um2
+     - 167,189, 21,225, 24,016 um2
+   * - Build worst setup slack, slow corner, before placement
+     - +480.4 ps, APB address register to the microcode operation flags of slot 0
+     - +504.0 ps, collar ``func_wmask`` to ``mem_wmask``, no failing endpoint
+   * - Sequencer unit cells, flops, area
+     - 25,931, 2,718, 3,631.0 um2
+     - 26,196, 2,749, 3,651.4 um2
+   * - Sequencer unit worst register-to-register slack
+     - +887.4 ps
+     - +887.4 ps
+   * - Access unit cells, flops, area
+     - 4,531, 571, 582.9 um2
+     - 4,474, 616, 582.3 um2
 
 4. Synthesis
 ============
@@ -304,6 +477,9 @@ collars were mapped as 15 modules, one for each memory geometry.
      - 534 s, 0.69 GB peak
    * - Timing step, unit step
      - 34 s and 18 s, 1.01 GB and 1.49 GB peak
+
+These figures predate the registered microcode readback, whose run is given
+in 3.5.
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does

@@ -110,3 +110,73 @@ if { [lsearch -exact $clocks clk] >= 0 && [lsearch -exact $clocks tck] >= 0 } {
   set_false_path -hold -from [get_clocks tck] -to [get_clocks clk]
   set_false_path -hold -from [get_clocks clk] -to [get_clocks tck]
 }
+
+# -----------------------------------------------------------------------------
+# Port-to-port budgets
+# -----------------------------------------------------------------------------
+# A path from an input to an output of a layout unit is timed with both port
+# delays, which would leave the unit 833 ps of the clock. Each such path that
+# stays is held to a smaller share here, so that the wires to the neighbours
+# keep the rest. The paths were listed by syn/port_paths.tcl on the netlist of
+# make synth-pnr. Times in ps
+set budget_gate   200
+set budget_logic  500
+set budget_collar 700
+
+proc hmb_port_budget { wrapper limit from to } {
+  if { [current_design] != $wrapper } {
+    return
+  }
+  set from_ports {}
+  foreach name $from {
+    set from_ports [concat $from_ports [get_ports -quiet -filter "direction == input" $name]]
+  }
+  set to_ports {}
+  foreach name $to {
+    set to_ports [concat $to_ports [get_ports -quiet -filter "direction == output" $name]]
+  }
+  if { [llength $from_ports] == 0 || [llength $to_ports] == 0 } {
+    error "hmb: $wrapper has no port of the budget from $from to $to"
+  }
+  set_max_delay $limit -from $from_ports -to $to_ports
+}
+
+if { [lsearch -exact $clocks clk] >= 0 } {
+  set gate   [expr { $clk_in_max + $budget_gate + $clk_out_max }]
+  set logic  [expr { $clk_in_max + $budget_logic + $clk_out_max }]
+  set collar [expr { $clk_in_max + $budget_collar + $clk_out_max }]
+
+  # rst_n gates pready, so that no transfer completes in a reset cycle.
+  hmb_port_budget hmb_pnr_access $gate rst_n pready
+
+  # rst_n ends a fuse program pulse at once.
+  hmb_port_budget hmb_pnr_fuse $gate rst_n efuse_prog
+
+  # The collar sits beside its SRAM, and the functional access passes it with
+  # the test mux and the row and column repair on the way.
+  hmb_port_budget hmb_pnr_collar $collar \
+    {func_req func_we func_addr func_wdata func_wmask} \
+    {mem_req mem_we mem_addr mem_spare_row_en mem_spare_row mem_wdata mem_wmask}
+  hmb_port_budget hmb_pnr_collar $collar mem_rdata func_rdata
+
+  # A SELECT on the hop, repair-done and reset block the functional request
+  # in the cycle they arrive.
+  hmb_port_budget hmb_pnr_collar $logic {hop_cmd repair_done rst_n} {func_busy mem_req mem_we}
+
+  # CTRL.ABORT_STOP gates the early abort halt of an RA1 slice.
+  hmb_port_budget hmb_pnr_ra1 $gate abort_stop_en halt
+
+  # RA2 releases a slot in the cycle it takes the slice's final fault state.
+  hmb_port_budget hmb_pnr_ra2 $logic fault_state slot_released
+
+  # The register file grants a port in the cycle of its request, which the
+  # four-cycle bound on the register port wait relies on.
+  hmb_port_budget hmb_pnr_rrf $logic {req addr} gnt
+
+  # Scheduler status, its register file request and the pass-through of
+  # CTRL.ABORT_STOP follow their inputs in the same cycle.
+  hmb_port_budget hmb_pnr_sched $gate diag_stopped run_stopped
+  hmb_port_budget hmb_pnr_sched $gate {load_busy load_rrf_ready run_cmd_open} run_busy
+  hmb_port_budget hmb_pnr_sched $logic {load_busy load_rrf_ready run_budget run_rrf_access} rrf_req
+  hmb_port_budget hmb_pnr_sched $gate run_abort_stop_en slot_abort_stop_en
+}
