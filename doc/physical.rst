@@ -418,6 +418,9 @@ units with the run before the change.
      - 4,531, 571, 582.9 um2
      - 4,474, 616, 582.3 um2
 
+``make gls`` passed on the netlist of this run, with power-on ending 268 cycles
+after reset and 1,676 test cycles, as on the netlist of section 5.
+
 4. Synthesis
 ============
 
