@@ -416,6 +416,9 @@ monitor of the TAP controller, and are listed below.
      - REG_ACCESS reads, writes and refused accesses with ``tck`` at 50 MHz.
    * - ``tap_slow_clock``
      - The same register accesses and a LOAD with ``tck`` at 2.5 MHz.
+   * - ``tap_microcode_readback``
+     - UC_OPS and UC_CTRL words written over the TAP, read back over the TAP
+       while APB reads them at the same time.
    * - ``tap_full_test``
      - A TEST started, watched and read out through the TAP alone.
    * - ``tap_fail_log``

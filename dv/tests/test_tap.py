@@ -218,6 +218,41 @@ async def tap_slow_clock(dut):
     hmb_env.export_coverage("tap_slow_clock")
 
 
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tap_microcode_readback(dut):
+    """UC_OPS and UC_CTRL words written over the TAP read back over the TAP,
+    while APB reads the same words at the same time (4.1)."""
+    env, tap = await tap_powered(dut)
+    rng = random.Random("tap microcode")
+    words = {}
+    for element in range(16):
+        for base, fields in ((REG["UC_OPS"], 0xFFFFFFFF), (REG["UC_CTRL"], 0x00FF07FF)):
+            value = rng.getrandbits(32)
+            await tap.write(base + 8 * element, value)
+            words[base + 8 * element] = value & fields
+
+    apb_reads = []
+
+    async def apb_reader():
+        for _ in range(4):
+            for addr in sorted(words):
+                apb_reads.append((addr, await env.read(addr)))
+
+    task = cocotb.start_soon(apb_reader())
+    failures = []
+    for addr in sorted(words, reverse=True):
+        got = await tap.read(addr)
+        if got != words[addr]:
+            failures.append("%#05x reads %#010x over the TAP, wrote %#010x" % (addr, got, words[addr]))
+    await task
+    for addr, got in apb_reads:
+        if got != words[addr]:
+            failures.append("%#05x reads %#010x over APB, wrote %#010x" % (addr, got, words[addr]))
+    assert not failures, "\n".join(failures[:20] + tap.violations)
+    await final_checks(env, tap)
+    hmb_env.export_coverage("tap_microcode_readback")
+
+
 # =============================================================================
 # Runs through the TAP alone
 # =============================================================================
@@ -698,6 +733,7 @@ TESTS = [
     "tap_instructions",
     "tap_registers",
     "tap_slow_clock",
+    "tap_microcode_readback",
     "tap_full_test",
     "tap_fail_log",
     "tap_contention",
