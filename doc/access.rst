@@ -114,7 +114,7 @@ except the reset gate.
 
 The register file holds a request, which adds wait states, in the cases
 listed below. The other port is served at the normal rate meanwhile, except
-during a fail log read.
+during a fail log read or a microcode read.
 
 .. list-table:: Held requests
    :header-rows: 1
@@ -127,6 +127,8 @@ during a fail log read.
      - The previous command has not yet reached the scheduler, at most five cycles (4.2).
    * - Any request of either port
      - A fail log read is waiting for the log (4.3).
+   * - Any request of either port
+     - A microcode read is waiting for the sequencer's readback, two cycles (4.1).
 
 3.2 Register bus
 ----------------
