@@ -416,6 +416,9 @@ monitor of the TAP controller, and are listed below.
      - REG_ACCESS reads, writes and refused accesses with ``tck`` at 50 MHz.
    * - ``tap_slow_clock``
      - The same register accesses and a LOAD with ``tck`` at 2.5 MHz.
+   * - ``tap_microcode_readback``
+     - UC_OPS and UC_CTRL words written over the TAP, read back over the TAP
+       while APB reads them at the same time.
    * - ``tap_full_test``
      - A TEST started, watched and read out through the TAP alone.
    * - ``tap_fail_log``
@@ -803,6 +806,9 @@ model. Their cases are listed below.
      - Checks
    * - ``uc_store_readback``
      - Every UC_OPS and UC_CTRL bit of the 16 elements, written and read back.
+   * - ``uc_store_strobes``
+     - UC_OPS and UC_CTRL writes with random byte strobes against a Python
+       merge of the stored word, and the two extra cycles of a microcode read.
    * - ``largest_program_slots``
      - A 16-element program of eight operations each, with every order,
        background and operation bit, and one element of each length from 1
