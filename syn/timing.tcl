@@ -2,8 +2,16 @@
 # timing.tcl : pre-placement setup timing at the slow corner
 # =============================================================================
 
+# Each step prints its finishing wall time and memory to the log.
+proc hmb_mark { step } {
+  set seconds [format %.1f [expr { [sta::elapsed_run_time] }]]
+  set megabytes [expr { [sta::memory_usage] / 1000000 }]
+  puts "hmb: $step at $seconds s, $megabytes MB"
+}
+
 source $::env(SCRIPTS_DIR)/load.tcl
 load_design 1_synth.odb 1_synth.sdc
+hmb_mark "design and SDC read"
 
 set report $::env(HMB_TIMING_REPORT)
 set paths_shown 20
@@ -16,6 +24,89 @@ set paths_shown 20
 # are timed from then on.
 set_false_path -from [get_ports {rst_n trst_n}]
 set ::sta_recovery_removal_checks_enabled 0
+
+# -----------------------------------------------------------------------------
+# Input budgets
+# -----------------------------------------------------------------------------
+# OpenSTA gives every input port with an input delay tags of its own, and a
+# tag lookup slows down as their number grows. The arrival search then takes
+# time in the square of the constrained inputs, hours for the full build.
+# Before placement the clocks are ideal, and with rising-edge registers only
+# an input delay D on a clock of period P gives the same setup check as a
+# maximum delay of P - D from the port. The input delays of the SDC are
+# therefore replaced by one maximum delay per clock and value, and their
+# minimum delays are dropped, which this setup report does not use. A port
+# that another constraint names keeps its input delay.
+proc hmb_input_budgets { sdc_file } {
+  set handle [open $sdc_file r]
+  set lines [split [read $handle] "\n"]
+  close $handle
+
+  # Delays by port, ports named elsewhere, clocks that qualify
+  set delay_pattern {^set_input_delay (\S+) -clock \[get_clocks \{(\S+)\}\] -(max|min)(?: -add_delay)? \[get_ports \{([^ {}]+)\}\]$}
+  set clock_pattern {^create_clock -name (\S+) -period (\S+) \[get_ports \{[^ {}]+\}\]$}
+  set delays [dict create]
+  set named [dict create]
+  set periods [dict create]
+  foreach line $lines {
+    if { [regexp $delay_pattern $line -> value clock bound port] } {
+      dict lappend delays $port [list $clock $bound $value]
+      continue
+    }
+    if { [regexp {^set_(clock_latency|clock_uncertainty|propagated_clock)} $line] } {
+      puts "hmb: input delays kept, the SDC sets a clock latency, uncertainty or propagation"
+      return
+    }
+    if { [regexp $clock_pattern $line -> clock period] } {
+      if { [llength [all_registers -fall_clock [get_clocks $clock]]] == 0 } {
+        dict set periods $clock $period
+      }
+    }
+    foreach {match names} [regexp -all -inline {\[get_ports \{([^{}]*)\}\]} $line] {
+      foreach name $names {
+        dict set named $name 1
+      }
+    }
+  }
+
+  # Ports with one maximum delay, grouped by clock and value
+  set groups [dict create]
+  set kept 0
+  dict for {port entries} $delays {
+    set clocks [lsort -unique [lmap entry $entries { lindex $entry 0 }]]
+    set maxima [lmap entry $entries {
+      if { [lindex $entry 1] ne "max" } { continue }
+      lindex $entry 2
+    }]
+    set clock [lindex $clocks 0]
+    if { [dict exists $named $port] || [llength $clocks] != 1 || [llength $maxima] != 1
+         || [llength $entries] > 2 || ![dict exists $periods $clock] } {
+      incr kept
+      continue
+    }
+    dict lappend groups [list $clock [lindex $maxima 0]] $port
+  }
+
+  set port_objects [dict create]
+  foreach port [all_inputs] {
+    dict set port_objects [get_name $port] $port
+  }
+  set replaced 0
+  dict for {key names} $groups {
+    lassign $key clock value
+    set ports [lmap name $names { dict get $port_objects $name }]
+    # set_max_delay parses its caller's command as a list to find the SDC
+    # line, which fails on a braced expression inside brackets.
+    set budget [expr { [dict get $periods $clock] - $value }]
+    unset_input_delay -clock [get_clocks $clock] $ports
+    set_max_delay $budget -from $ports
+    incr replaced [llength $ports]
+  }
+  puts "hmb: input delays of $replaced ports replaced, $kept kept"
+}
+
+hmb_input_budgets $::env(RESULTS_DIR)/1_synth.sdc
+hmb_mark "exceptions set"
 
 # -----------------------------------------------------------------------------
 # Worst paths
@@ -36,8 +127,11 @@ proc path_depth { path } {
 set handle [open $report w]
 puts $handle "corner WC"
 puts $handle "wns [sta::format_time [sta::worst_slack_cmd max] 1]"
+hmb_mark "worst slack"
 puts $handle "tns [sta::format_time [sta::total_negative_slack_cmd max] 1]"
+hmb_mark "total negative slack"
 puts $handle "failing [sta::endpoint_violation_count max]"
+hmb_mark "failing endpoints"
 
 foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $paths_shown \
                 -endpoint_path_count 1 -sort_by_slack] {
@@ -46,6 +140,7 @@ foreach path [find_timing_paths -path_delay max -corner WC -group_path_count $pa
   set end [get_full_name [get_property $path endpoint]]
   puts $handle "path $slack [path_depth $path] $start $end"
 }
+hmb_mark "worst paths"
 
 # -----------------------------------------------------------------------------
 # Worst register-to-register path per unit
@@ -79,6 +174,7 @@ foreach flop [all_registers -cells] {
   }
   dict lappend unit_flops $unit $flop
 }
+hmb_mark "flops sorted by unit"
 
 set flop_data_pins [all_registers -data_pins]
 foreach unit [lsort [dict keys $unit_flops]] {
@@ -86,6 +182,7 @@ foreach unit [lsort [dict keys $unit_flops]] {
                -from [dict get $unit_flops $unit] -to $flop_data_pins]
   if { [llength $paths] == 0 } {
     puts $handle "unit $unit none"
+    hmb_mark "unit $unit"
     continue
   }
   set path [lindex $paths 0]
@@ -93,9 +190,11 @@ foreach unit [lsort [dict keys $unit_flops]] {
   set start [get_full_name [get_property $path startpoint]]
   set end [get_full_name [get_property $path endpoint]]
   puts $handle "unit $unit $slack [path_depth $path] $start $end"
+  hmb_mark "unit $unit"
 }
 puts $handle "end"
 close $handle
 
 report_checks -path_delay max -corner WC -group_path_count 5 -format full_clock_expanded \
   -fields {fanout cap slew}
+hmb_mark "report"
