@@ -124,7 +124,8 @@ STAT_LINES = [
     ("skip", re.compile(r"^ *\| +\|$")),
     ("row", re.compile(r"^ *(\d+|-) +(\S+) (  )?(\S.*)$")),
     ("area", re.compile(r"^ *Chip area for (top )?module '\\?(\S+)': ([0-9.]+)$")),
-    ("skip", re.compile(r"^ *of which used for sequential elements: [0-9.]+ \([0-9.]+%\)$")),
+    # a module without cells, such as a layout wrapper, has no share
+    ("skip", re.compile(r"^ *of which used for sequential elements: [0-9.]+ \(([0-9.]+|-?nan)%\)$")),
 ]
 
 
