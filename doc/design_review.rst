@@ -150,3 +150,8 @@ The findings and their status are listed in the table below.
      - Medium
      - The bits are cleared ahead of their register by the accept term, and ``out_valid_q`` drives the valid flag alone. The fail path latency is unchanged, and ``bits`` is still zero in every cycle without an accepted word.
      - ``make synth-pnr``, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
+   * - R-26
+     - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
+     - Medium
+     - Before placement the clocks are ideal and every ``clk`` register captures on the rising edge, so ``syn/timing.tcl`` replaces the input delays of the SDC by the equivalent maximum delay from the ports (1,458 ps on ``clk``). Ports that another constraint names, and clocks with falling-edge registers, keep their input delays. The layout flow keeps the SDC as it is.
+     - ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: timing step 402 s, worst slack +1,126.8 ps and register-to-register +1,419.0 ps as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr``: the same timing report with and without the conversion.

@@ -503,6 +503,151 @@ cuts, and the full build lost 13 ps on it in the buffer tree of the start
 signal. The power-on load of the load build took 4,653 cycles in
 ``test_power_on_load`` before and after.
 
+4.4 Timing step run time
+------------------------
+
+OpenSTA gives every input port that has an input delay tags of its own, and
+its tag lookup slows down as the number of tags grows. The arrival search of
+the timing step therefore takes time in the square of the number of inputs
+with an input delay. The test bus unit of the full build has 41,186 inputs,
+and its timing step took 4,951 s. The full build has about 116,000 (452 per
+collar), and its timing step was still in its first slack search after two
+hours.
+
+The timing step needs no input delay to check setup before placement. The
+clocks are ideal, and every ``clk`` register captures on the rising edge, so
+an input delay ``D`` on a clock of period ``P`` gives the same setup check as
+a maximum delay of ``P - D`` from the port. ``syn/timing.tcl`` reads the input
+delays from the SDC that the flow writes (``1_synth.sdc``), removes them and
+sets one maximum delay per clock and value instead, 1,458 ps from every
+``clk`` input. The minimum delays are removed with them, because the step
+reports setup alone. The conversion is skipped as listed below.
+
+* A port that any other constraint of the SDC names keeps its input delay.
+* A clock with a falling-edge register keeps the input delays of its ports,
+  which keeps ``trst_n``, ``tms`` and ``tdi`` on ``tck``.
+* Every input keeps its delay when the SDC sets a clock latency, a clock
+  uncertainty or a propagated clock.
+
+The layout flow keeps the input delays of the SDC, because
+``syn/pnr/hold.tcl`` moves them to the clock tree (section 3.3). The timing
+log prints the wall time and memory after each step, in lines that begin
+with ``hmb:``.
+
+The cost of the input delays was measured on a netlist of ``N`` flops, each
+fed from its own input port, in OpenSTA alone with the slow-corner libraries
+and one corner. The CPU time of the first worst-slack search is listed below.
+
+.. list-table:: Worst-slack search against constrained inputs
+   :header-rows: 1
+
+   * - Inputs
+     - Input delays
+     - Maximum delays
+   * - 2,000
+     - 0.4 s
+     - 0.1 s
+   * - 4,000
+     - 1.5 s
+     - 0.2 s
+   * - 8,000
+     - 5.3 s
+     - 0.5 s
+   * - 16,000
+     - 27.1 s
+     - 1.0 s
+   * - 32,000
+     - 110.4 s
+     - 2.1 s
+   * - 64,000
+     - not run
+     - 4.6 s
+
+Each doubling of the inputs took four times as long with input delays and
+twice as long with maximum delays. The timing step gave the same report
+(``timing.txt``, every slack and path) with and without the conversion on the
+netlists of ``make synth-pnr`` and of ``make synth-unit SYNTH_UNIT=tbus
+SYNTH_BUILD=pnr``. The full-build figures are listed below. The run with input delays comes from the previous
+release, on the same test bus RTL. The run with maximum delays shared the
+machine at a load of about 30 on eight cores. The same step with the input
+delays, started beside it on the same netlist, was stopped while still in its
+first worst-slack search.
+
+.. list-table:: Timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``
+   :header-rows: 1
+
+   * - Figure
+     - Input delays
+     - Maximum delays
+   * - Wall time
+     - 4,951 s
+     - 402 s (163 s CPU)
+   * - First worst-slack search
+     - not finished after 2,270 s (1,440 s CPU), stopped
+     - 204 s
+   * - Peak memory
+     - not kept
+     - 3.10 GB
+   * - Worst setup slack
+     - +1,127 ps
+     - +1,126.8 ps
+   * - Worst register-to-register slack
+     - +1,419 ps
+     - +1,419.0 ps
+
+The whole full build has not been timed since, because its netlist step
+takes about 90 minutes.
+
+4.5 Top-level glue
+------------------
+
+The top level of the full build held 60,674 cells and no flop in ``make
+synth-full`` (4,423 um2). Every collar has ``PORT_DW`` (144) bits of
+``func_rdata``, ``mem_wdata`` and ``mem_wmask``, and the bits above the width
+of its memory are constant zero, as the specification requires. Synthesis
+propagates these constants out of the collar modules and maps them to one tie
+cell per module. The flow then puts a ``BUFx2`` between the tie cell and every
+port bit that it drives (``SYNTH_INSBUF``). The 20,224 bits above the memory
+widths of the 256 collars, on three ports each, gave 60,672 buffers, and the
+two remaining cells are the ``TIEHI`` and ``TIELO`` cells. These two also
+drive the collar IDs, which take no cell of their own.
+
+A buffer of a constant does no work, so the whole-design synthesis sets
+``SYNTH_INSBUF`` to 0 (``syn/config.mk``) and leaves these bits on the tie
+cell. The layout units keep the buffers, so that each constant port of a unit
+keeps a driver of its own.
+
+Without the buffers the pnr build lost 6,244 cells in ``make synth-pnr``,
+because the units also drop the buffers of their own constant and
+pass-through port bits. The figures are listed below. The flops are
+unchanged, and the worst path of the APB address into the sequencer is one
+buffer shorter. The full build has not been synthesized since. By the same
+mapping its top level keeps only its two tie cells. ``make gls`` passed on
+the pnr netlists with and without the buffers, with power-on done after 305
+cycles and 1,676 cycles in all in both.
+
+.. list-table:: Pass-through buffers in ``make synth-pnr``
+   :header-rows: 1
+
+   * - Figure
+     - With buffers
+     - Without
+   * - Cells
+     - 166,951
+     - 160,707
+   * - Area
+     - 23,986 um2
+     - 23,531 um2
+   * - Top-level cells
+     - 451 (449 ``BUFx2``)
+     - 2
+   * - Collar cells, 16 collars
+     - 20,909
+     - 17,998
+   * - Worst setup slack, slow corner, before placement
+     - +480.4 ps
+     - +504.0 ps
+
 5. Gate-Level Test
 ==================
 

@@ -39,6 +39,15 @@ export SYNTH_HIERARCHICAL = 1
 export SYNTH_OPT_HIER     = 1
 export ADDER_MAP_FILE     :=
 
+# The flow maps constants to one tie cell per module and then buffers every
+# port bit that repeats another net, a tie net included. The collar port bits
+# above a memory's width are such constants (60,672 buffers in the full
+# build), so the whole-design netlists leave them on the tie cell. The layout
+# units keep the buffers as port drivers.
+ifndef HMB_UNIT
+  export SYNTH_INSBUF = 0
+endif
+
 # -----------------------------------------------------------------------------
 # Corners
 # -----------------------------------------------------------------------------
