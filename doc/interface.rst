@@ -763,7 +763,8 @@ The store holds 16 elements. Element ``e`` is two registers, listed below.
 A program runs from element 0 to the first element with ``last`` set, or to
 element 15. A normal element visits every address of the memory in its order
 and issues its operations 0 to ``last_op`` at each address before moving on.
-A pause element issues nothing for exactly its pause length in cycles. After
+A pause element issues nothing for exactly its pause length in cycles, and
+its ``down``, ``col_fast`` and ``bg`` fields are ignored. After
 an element with ``loop_en``, while the loop counter is below ``loop_count``
 the counter increments and execution continues at ``loop_to``; otherwise the
 counter clears and execution continues after the element. An element with
