@@ -32,13 +32,13 @@ package hmb_build_pkg;
       8'd5  : d = '{rows: 15'd40, mux_log2: 3'd0, width: 8'd20, read_lat: 2'd3, distance: 3'd5, spare_rows: 3'd1, spare_cols: 3'd3, row_mask: 14'h0, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd8, chain: 2'd1, row_bits: 4'd6, io_bits: 4'd5, img_len: 7'd25};
       8'd6  : d = '{rows: 15'd64, mux_log2: 3'd4, width: 8'd32, read_lat: 2'd1, distance: 3'd6, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h1f, col_mask: 4'h5, row_twist: 1'b0, weight: 8'd30, chain: 2'd2, row_bits: 4'd6, io_bits: 4'd5, img_len: 7'd52};
       8'd7  : d = '{rows: 15'd1024, mux_log2: 3'd4, width: 8'd64, read_lat: 2'd2, distance: 3'd6, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h0, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd60, chain: 2'd3, row_bits: 4'd10, io_bits: 4'd6, img_len: 7'd72};
-      8'd8  : d = '{rows: 15'd10, mux_log2: 3'd3, width: 8'd8, read_lat: 2'd3, distance: 3'd2, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h1, col_mask: 4'h7, row_twist: 1'b0, weight: 8'd6, chain: 2'd0, row_bits: 4'd4, io_bits: 4'd3, img_len: 7'd36};
+      8'd8  : d = '{rows: 15'd1, mux_log2: 3'd4, width: 8'd7, read_lat: 2'd3, distance: 3'd2, spare_rows: 3'd1, spare_cols: 3'd4, row_mask: 14'h0, col_mask: 4'h7, row_twist: 1'b0, weight: 8'd6, chain: 2'd0, row_bits: 4'd1, io_bits: 4'd3, img_len: 7'd18};
       8'd9  : d = '{rows: 15'd28, mux_log2: 3'd1, width: 8'd24, read_lat: 2'd1, distance: 3'd3, spare_rows: 3'd2, spare_cols: 3'd4, row_mask: 14'h3, col_mask: 4'h1, row_twist: 1'b1, weight: 8'd6, chain: 2'd1, row_bits: 4'd5, io_bits: 4'd5, img_len: 7'd36};
-      8'd10 : d = '{rows: 15'd48, mux_log2: 3'd2, width: 8'd40, read_lat: 2'd2, distance: 3'd4, spare_rows: 3'd4, spare_cols: 3'd2, row_mask: 14'hf, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd16, chain: 2'd2, row_bits: 4'd6, io_bits: 4'd6, img_len: 7'd42};
+      8'd10 : d = '{rows: 15'd48, mux_log2: 3'd2, width: 8'd4, read_lat: 2'd2, distance: 3'd4, spare_rows: 3'd4, spare_cols: 3'd2, row_mask: 14'hf, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd16, chain: 2'd2, row_bits: 4'd6, io_bits: 4'd2, img_len: 7'd34};
       8'd11 : d = '{rows: 15'd36, mux_log2: 3'd0, width: 8'd16, read_lat: 2'd3, distance: 3'd6, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h0, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd10, chain: 2'd3, row_bits: 4'd6, io_bits: 4'd4, img_len: 7'd48};
       8'd12 : d = '{rows: 15'd16, mux_log2: 3'd1, width: 8'd8, read_lat: 2'd1, distance: 3'd0, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h0, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd4, chain: 2'd0, row_bits: 4'd4, io_bits: 4'd3, img_len: 7'd36};
       8'd13 : d = '{rows: 15'd44, mux_log2: 3'd0, width: 8'd10, read_lat: 2'd2, distance: 3'd1, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h3, col_mask: 4'h0, row_twist: 1'b1, weight: 8'd4, chain: 2'd1, row_bits: 4'd6, io_bits: 4'd4, img_len: 7'd48};
-      8'd14 : d = '{rows: 15'd8, mux_log2: 3'd2, width: 8'd48, read_lat: 2'd3, distance: 3'd2, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h0, col_mask: 4'h3, row_twist: 1'b0, weight: 8'd12, chain: 2'd2, row_bits: 4'd3, io_bits: 4'd6, img_len: 7'd44};
+      8'd14 : d = '{rows: 15'd1, mux_log2: 3'd0, width: 8'd48, read_lat: 2'd3, distance: 3'd2, spare_rows: 3'd2, spare_cols: 3'd4, row_mask: 14'h0, col_mask: 4'h0, row_twist: 1'b0, weight: 8'd12, chain: 2'd2, row_bits: 4'd1, io_bits: 4'd6, img_len: 7'd32};
       8'd15 : d = '{rows: 15'd60, mux_log2: 3'd1, width: 8'd36, read_lat: 2'd1, distance: 3'd5, spare_rows: 3'd4, spare_cols: 3'd4, row_mask: 14'h3, col_mask: 4'h1, row_twist: 1'b0, weight: 8'd12, chain: 2'd3, row_bits: 4'd6, io_bits: 4'd6, img_len: 7'd56};
       default: d = '0;
     endcase
@@ -61,7 +61,7 @@ package hmb_build_pkg;
   // ===========================================================================
   // Repair chains (ascending collar ID from head to tail)
   // ===========================================================================
-  localparam int unsigned CHAIN_LEN [NUM_CHAINS] = '{131, 149, 162, 236};
+  localparam int unsigned CHAIN_LEN [NUM_CHAINS] = '{113, 149, 142, 236};
   localparam int unsigned CHAIN_COLLARS [NUM_CHAINS] = '{4, 4, 4, 4};
 
   // previous collar on the same chain, or NUM_COLLARS at the head
