@@ -41,7 +41,7 @@ The builds used are listed below.
      - 16, one per collar
      - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``, ``test_random.py``,
        ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``,
-       ``test_chain_timing.py``
+       ``test_chain_timing.py``, ``test_pause.py``, ``test_small_memory.py``
    * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
@@ -1002,6 +1002,56 @@ below.
      -
      -
      - 1,358
+
+4.12 Long pauses and small memories
+-----------------------------------
+
+``test_pause.py`` runs pauses whose count uses bits 13 and above, and pause
+elements with their order and background fields set. ``test_small_memory.py``
+runs the three smallest memories of the test build: collar 8 (one row of 16
+words, 7 IOs, one spare row), collar 14 (one word of 48 IOs, two spare rows)
+and collar 10 (48 rows of four words, 4 IOs, two spare IOs). Expected OPs,
+logs, statuses and repairs come from the model. The cases are listed below.
+
+.. list-table:: Pause and small memory tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``long_pauses``
+     - Pauses of 0x2005 and 0x10003 cycles on collars 0 and 12, with the OPs
+       around each exactly the pause length plus one cycle apart at the SRAM
+       port, and a trailing pause of 0x2001 cycles counted in RUN_CYCLES.
+   * - ``pause_upper_bits``
+     - For each of bits 14 to 31, a pause of that bit plus 5 issues no OP
+       for 8,392 cycles, and ABORT in the pause leaves NOT_TESTED.
+   * - ``diag_resume_long_pause``
+     - A DIAG stop inside pauses of 0x2003 and 0x12003 cycles on collars 0
+       and 11, with the first OP after RESUME exactly 0x10000 cycles later
+       for the longer pause, and a stop just before the pause, after which
+       the whole pause runs.
+   * - ``pause_fields_ignored``
+     - Pause elements with ``down``, ``col_fast`` and every ``bg`` set, a
+       looping one and one of length zero among them, read back as written
+       and run cycle for cycle like the same program with the fields clear.
+   * - ``march_c_small``
+     - March C on each small memory alone and on the three together, within
+       the overhead of 16 cycles, then with the column-fast checkerboard and
+       both stripes.
+   * - ``attribution_small``
+     - A stuck-at cell at a far corner of each memory fails TEST, and DIAG
+       logs every fail at its logical row, column-mux position and IO. A
+       looped march on the one-word memory stops on every fail.
+   * - ``repair_small``
+     - REPAIR with a spare row and a spare IO on each memory. On collars 8
+       and 14 the spare rows taken first are faulty, so a later round takes
+       the IO (the third round on collar 14). Status, file word, every march,
+       the collar images and functional access to each faulty word are
+       checked.
+   * - ``register_limits_small``
+     - RRF_CMD writes at the last row and IO of each memory are taken and one
+       beyond is refused with ERROR.CMD.
 
 5. Invariants
 =============
