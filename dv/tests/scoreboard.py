@@ -346,20 +346,35 @@ class RepairOutcomes:
         indexes that word gives them."""
         if self.spare_faults:
             return leaf.repairs
-        new_rows = {s.addr: slot for slot, s in enumerate(word.spares[:4])
-                    if s.valid and not self.start.spares[slot].valid}
-        new_cols = {s.addr: slot - 4 for slot, s in enumerate(word.spares) if slot >= 4
-                    and s.valid and not self.start.spares[slot].valid}
         start = self.start.repair(self.desc)
+
+        # Two new spares can name one line, when a retest fails on the
+        # spare row itself. Both the design and the model fill the lowest
+        # free index first, so the spares of one address pair up in
+        # ascending order.
+        def pairing(kind, first):
+            held = {}
+            for slot, spare in enumerate(word.spares[first:first + 4]):
+                if spare.valid and not self.start.spares[first + slot].valid:
+                    held.setdefault(spare.addr, []).append(slot)
+            placed = {}
+            for repair in leaf.repairs:
+                for slot, addr in getattr(repair, kind).items():
+                    if slot not in getattr(start, kind):
+                        placed.setdefault(addr, set()).add(slot)
+            return {slot: target for addr, slots in placed.items()
+                    for slot, target in zip(sorted(slots), held.get(addr, []))}
+
+        rows, cols = pairing("rows", 0), pairing("cols", 4)
         result = []
         for repair in leaf.repairs:
             moved = Repair(dict(start.rows), dict(start.cols))
             for slot, addr in repair.rows.items():
                 if slot not in start.rows:
-                    moved.rows[new_rows.get(addr, slot)] = addr
+                    moved.rows[rows.get(slot, slot)] = addr
             for slot, addr in repair.cols.items():
                 if slot not in start.cols:
-                    moved.cols[new_cols.get(addr, slot)] = addr
+                    moved.cols[cols.get(slot, slot)] = addr
             result.append(moved)
         return result
 

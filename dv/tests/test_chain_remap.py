@@ -184,12 +184,18 @@ async def chain_every_field(dut):
 # =============================================================================
 # Remap configurations
 # =============================================================================
+def edges(count):
+    """First and last two of count lines, repeated on memories of fewer
+    than four."""
+    return [min(max(line, 0), count - 1) for line in (0, count - 1, 1, count - 2)]
+
+
 def edge_rows(desc):
-    return [0, desc.rows - 1, 1, desc.rows - 2]
+    return edges(desc.rows)
 
 
 def edge_ios(desc):
-    return [0, desc.width - 1, 1, desc.width - 2]
+    return edges(desc.width)
 
 
 def remap_word(desc, config):

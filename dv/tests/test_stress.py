@@ -584,7 +584,10 @@ async def measure_delays(env, collars):
     for run in runs:
         stop = next((stop for stop in outcome.stops if stop.collar == run.collar), None)
         if stop is None:
-            errors.append("collar %d did not stop for the delay measurement" % run.collar)
+            # a memory with fewer reads than STOP_N has no delay to measure
+            window = run.window(0, stop_n)
+            if window is not None and window.required:
+                errors.append("collar %d did not stop for the delay measurement" % run.collar)
             continue
         nth = run.fail_ops[stop_n - 1]
         delays[run.collar] = run.plan[stop.resume - 1].cycle - run.plan[nth].cycle

@@ -50,7 +50,8 @@ class FaultMap:
 
 
 def fault_map(rng, index=0, rows=ROWS, ios=IOS):
-    """One map: k faults, each a single cell, a row fault or a column fault."""
+    """One map: k faults, each a single cell, a row fault or a column fault.
+    On a memory of fewer than eight rows or IOs a line takes at most all of them."""
     count = sample_count(rng)
     faults = []
     cells = set()
@@ -62,12 +63,12 @@ def fault_map(rng, index=0, rows=ROWS, ios=IOS):
             cells.add(cell)
         elif draw < P_SINGLE + P_ROW:
             row = rng.randrange(rows)
-            chosen = rng.sample(range(ios), rng.randint(LINE_MIN, LINE_MAX))
+            chosen = rng.sample(range(ios), min(rng.randint(LINE_MIN, LINE_MAX), ios))
             faults.append(("row", row, sorted(chosen)))
             cells.update((row, io) for io in chosen)
         else:
             io = rng.randrange(ios)
-            chosen = rng.sample(range(rows), rng.randint(LINE_MIN, LINE_MAX))
+            chosen = rng.sample(range(rows), min(rng.randint(LINE_MIN, LINE_MAX), rows))
             faults.append(("col", io, sorted(chosen)))
             cells.update((row, io) for row in chosen)
     return FaultMap(index, count, faults, sorted(cells))
