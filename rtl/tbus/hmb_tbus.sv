@@ -5,6 +5,7 @@
 module hmb_tbus
   import hmb_pkg::*;
   import hmb_build_pkg::*;
+  import hmb_tbus_pkg::*;
 (
     input logic                 clk,
     input logic                 rst_n,
@@ -19,53 +20,92 @@ module hmb_tbus
   // words come back through two registered merge levels, MERGE_FAN leaves
   // and then the groups, so no OR spans all the leaves in one cycle. Only the
   // valid and last bits are reset, and a word enters an OR only with one of
-  // them set.
-  localparam int unsigned FAIL_BITS = $bits(fail_t);
+  // them set. Each level keeps the bits of its widest memory.
   localparam int unsigned CTRL_W = 2;
-  localparam int unsigned FAIL_DATA_W = FAIL_BITS - CTRL_W;
   localparam int unsigned MERGE_FAN = 4;
   localparam int unsigned NUM_GROUPS = (NUM_LEAVES + MERGE_FAN - 1) / MERGE_FAN;
+  localparam int unsigned GROUP_COLLARS = MERGE_FAN * LEAF_FANOUT;
+  localparam int unsigned ROOT_W = widest_collar(0, NUM_COLLARS);
 
-  fail_t [NUM_LEAVES-1:0][  NUM_SLOTS-1:0]                  leaf_fail;
-  fail_t [NUM_GROUPS-1:0][  NUM_SLOTS-1:0]                  group_merge;
-  logic  [NUM_GROUPS-1:0][  NUM_SLOTS-1:0][     CTRL_W-1:0] group_ctrl_q;
-  logic  [NUM_GROUPS-1:0][  NUM_SLOTS-1:0][FAIL_DATA_W-1:0] group_data_q;
-  fail_t [NUM_GROUPS-1:0][  NUM_SLOTS-1:0]                  group_fail;
-  fail_t [ NUM_SLOTS-1:0]                                   root_merge;
-  logic  [ NUM_SLOTS-1:0][     CTRL_W-1:0]                  root_ctrl_q;
-  logic  [ NUM_SLOTS-1:0][FAIL_DATA_W-1:0]                  root_data_q;
+  typedef struct packed {
+    logic                valid;
+    logic                last;
+    logic [COLLAR_W-1:0] collar;
+    logic [TAG_W-1:0]    tag;
+    logic [ROOT_W-1:0]   bits;
+  } root_fail_t;
+
+  localparam int unsigned ROOT_BITS = $bits(root_fail_t);
+  localparam int unsigned ROOT_DATA_W = ROOT_BITS - CTRL_W;
+
+  fail_t      [NUM_LEAVES-1:0][  NUM_SLOTS-1:0] leaf_fail;
+  root_fail_t [NUM_GROUPS-1:0][  NUM_SLOTS-1:0] group_fail;
+  root_fail_t [ NUM_SLOTS-1:0]                  root_merge;
+  logic       [ NUM_SLOTS-1:0][     CTRL_W-1:0] root_ctrl_q;
+  logic       [ NUM_SLOTS-1:0][ROOT_DATA_W-1:0] root_data_q;
 
   // first level, MERGE_FAN leaves per group
-  always_comb begin
-    group_merge = '0;
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    localparam int unsigned GROUP_W = widest_collar(g * GROUP_COLLARS, GROUP_COLLARS);
+
+    typedef struct packed {
+      logic                valid;
+      logic                last;
+      logic [COLLAR_W-1:0] collar;
+      logic [TAG_W-1:0]    tag;
+      logic [GROUP_W-1:0]  bits;
+    } group_fail_t;
+
+    localparam int unsigned GROUP_BITS = $bits(group_fail_t);
+    localparam int unsigned GROUP_DATA_W = GROUP_BITS - CTRL_W;
+
+    group_fail_t [NUM_SLOTS-1:0]                   merge;
+    logic        [NUM_SLOTS-1:0][      CTRL_W-1:0] ctrl_q;
+    logic        [NUM_SLOTS-1:0][GROUP_DATA_W-1:0] data_q;
+    group_fail_t [NUM_SLOTS-1:0]                   registered;
+    logic                                          unused_bits;
+
+    // leaf bits above GROUP_W are zero
+    always_comb begin
+      merge       = '0;
+      unused_bits = 1'b0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
         for (int l = g * MERGE_FAN; l < (g + 1) * MERGE_FAN && l < NUM_LEAVES; l++) begin
+          unused_bits = unused_bits ^ (^leaf_fail[l][s].bits);
           if (leaf_fail[l][s].valid || leaf_fail[l][s].last) begin
-            group_merge[g][s] = group_merge[g][s] | leaf_fail[l][s];
+            merge[s] = merge[s] | {
+              leaf_fail[l][s].valid,
+              leaf_fail[l][s].last,
+              leaf_fail[l][s].collar,
+              leaf_fail[l][s].tag,
+              leaf_fail[l][s].bits[GROUP_W-1:0]
+            };
           end
         end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      group_ctrl_q <= '0;
-    end else begin
-      for (int g = 0; g < NUM_GROUPS; g++) begin
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        ctrl_q <= '0;
+      end else begin
         for (int s = 0; s < NUM_SLOTS; s++) begin
-          group_ctrl_q[g][s] <= group_merge[g][s][FAIL_BITS-1-:CTRL_W];
+          ctrl_q[s] <= merge[s][GROUP_BITS-1-:CTRL_W];
         end
       end
     end
-  end
 
-  always_ff @(posedge clk) begin
-    for (int g = 0; g < NUM_GROUPS; g++) begin
+    always_ff @(posedge clk) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        group_data_q[g][s] <= group_merge[g][s][FAIL_DATA_W-1:0];
+        data_q[s] <= merge[s][GROUP_DATA_W-1:0];
       end
+    end
+
+    for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_out
+      assign registered[s] = {ctrl_q[s], data_q[s]};
+      assign group_fail[g][s] = {
+        ctrl_q[s], registered[s].collar, registered[s].tag, ROOT_W'(registered[s].bits)
+      };
     end
   end
 
@@ -74,7 +114,6 @@ module hmb_tbus
     root_merge = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        group_fail[g][s] = {group_ctrl_q[g][s], group_data_q[g][s]};
         if (group_fail[g][s].valid || group_fail[g][s].last) begin
           root_merge[s] = root_merge[s] | group_fail[g][s];
         end
@@ -87,22 +126,26 @@ module hmb_tbus
       root_ctrl_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        root_ctrl_q[s] <= root_merge[s][FAIL_BITS-1-:CTRL_W];
+        root_ctrl_q[s] <= root_merge[s][ROOT_BITS-1-:CTRL_W];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      root_data_q[s] <= root_merge[s][FAIL_DATA_W-1:0];
+      root_data_q[s] <= root_merge[s][ROOT_DATA_W-1:0];
     end
   end
 
-  cmd_t [NUM_SLOTS-1:0] lane_cmd;
+  cmd_t       [NUM_SLOTS-1:0] lane_cmd;
+  root_fail_t [NUM_SLOTS-1:0] root_fail;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane
-    assign lane_cmd[s]   = lanes.cmd[s];
-    assign lanes.fail[s] = {root_ctrl_q[s], root_data_q[s]};
+    assign lane_cmd[s] = lanes.cmd[s];
+    assign root_fail[s] = {root_ctrl_q[s], root_data_q[s]};
+    assign lanes.fail[s] = {
+      root_ctrl_q[s], root_fail[s].collar, root_fail[s].tag, DATA_W'(root_fail[s].bits)
+    };
   end
 
   // ===========================================================================

@@ -5,6 +5,7 @@
 module hmb_tbus_leaf
   import hmb_pkg::*;
   import hmb_build_pkg::*;
+  import hmb_tbus_pkg::*;
 #(
     parameter int unsigned LEAF  = 0,
     parameter int unsigned FIRST = 0,
@@ -25,28 +26,43 @@ module hmb_tbus_leaf
   // The control bits lead both words: kind in a command, valid and last in a
   // fail word. Only they are reset in the stages below.
   localparam int unsigned BRANCH = branch_stages(LEAF);
-  localparam int unsigned FAIL_BITS = $bits(fail_t);
   localparam int unsigned CTRL_W = 2;
   localparam int unsigned CMD_DATA_W = CMD_BITS - CTRL_W;
-  localparam int unsigned FAIL_DATA_W = FAIL_BITS - CTRL_W;
+  localparam int unsigned LEAF_W = widest_collar(FIRST, COUNT);
+
+  // fail word of the merge and branch stages
+  typedef struct packed {
+    logic                valid;
+    logic                last;
+    logic [COLLAR_W-1:0] collar;
+    logic [TAG_W-1:0]    tag;
+    logic [LEAF_W-1:0]   bits;
+  } leaf_fail_t;
+
+  localparam int unsigned MERGE_BITS = $bits(leaf_fail_t);
+  localparam int unsigned MERGE_DATA_W = MERGE_BITS - CTRL_W;
 
   // ===========================================================================
   // Shared branch, all lanes
   // ===========================================================================
-  cmd_t [NUM_SLOTS-1:0]                  branch_cmd;
-  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] lane_cmd_ctrl;
-  logic [NUM_SLOTS-1:0][ CMD_DATA_W-1:0] lane_cmd_data;
-  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] branch_cmd_ctrl;
-  logic [NUM_SLOTS-1:0][ CMD_DATA_W-1:0] branch_cmd_data;
-  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] merge_ctrl_q;
-  logic [NUM_SLOTS-1:0][FAIL_DATA_W-1:0] merge_data_q;
-  logic [NUM_SLOTS-1:0][     CTRL_W-1:0] lane_fail_ctrl;
-  logic [NUM_SLOTS-1:0][FAIL_DATA_W-1:0] lane_fail_data;
+  cmd_t       [NUM_SLOTS-1:0]                   branch_cmd;
+  logic       [NUM_SLOTS-1:0][      CTRL_W-1:0] lane_cmd_ctrl;
+  logic       [NUM_SLOTS-1:0][  CMD_DATA_W-1:0] lane_cmd_data;
+  logic       [NUM_SLOTS-1:0][      CTRL_W-1:0] branch_cmd_ctrl;
+  logic       [NUM_SLOTS-1:0][  CMD_DATA_W-1:0] branch_cmd_data;
+  logic       [NUM_SLOTS-1:0][      CTRL_W-1:0] merge_ctrl_q;
+  logic       [NUM_SLOTS-1:0][MERGE_DATA_W-1:0] merge_data_q;
+  logic       [NUM_SLOTS-1:0][      CTRL_W-1:0] branch_fail_ctrl;
+  logic       [NUM_SLOTS-1:0][MERGE_DATA_W-1:0] branch_fail_data;
+  leaf_fail_t [NUM_SLOTS-1:0]                   branch_fail;
 
   for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_split
     assign {lane_cmd_ctrl[s], lane_cmd_data[s]} = lane_cmd[s];
-    assign branch_cmd[s]                        = {branch_cmd_ctrl[s], branch_cmd_data[s]};
-    assign lane_fail[s]                         = {lane_fail_ctrl[s], lane_fail_data[s]};
+    assign branch_cmd[s] = {branch_cmd_ctrl[s], branch_cmd_data[s]};
+    assign branch_fail[s] = {branch_fail_ctrl[s], branch_fail_data[s]};
+    assign lane_fail[s] = {
+      branch_fail_ctrl[s], branch_fail[s].collar, branch_fail[s].tag, DATA_W'(branch_fail[s].bits)
+    };
   end
 
   hmb_tbus_delay #(
@@ -64,48 +80,56 @@ module hmb_tbus_leaf
 
   hmb_tbus_delay #(
       .CTRL_W(NUM_SLOTS * CTRL_W),
-      .DATA_W(NUM_SLOTS * FAIL_DATA_W),
+      .DATA_W(NUM_SLOTS * MERGE_DATA_W),
       .DEPTH (BRANCH)
   ) u_branch_fail (
       .clk     (clk),
       .rst_n   (rst_n),
       .in_ctrl (merge_ctrl_q),
       .in_data (merge_data_q),
-      .out_ctrl(lane_fail_ctrl),
-      .out_data(lane_fail_data)
+      .out_ctrl(branch_fail_ctrl),
+      .out_data(branch_fail_data)
   );
 
   // ===========================================================================
   // Per-collar lane select and last hop
   // ===========================================================================
-  logic  [COUNT-1:0][NUM_SLOTS-1:0] hit;
-  logic  [COUNT-1:0][NUM_SLOTS-1:0] follow_q;
-  logic  [COUNT-1:0][NUM_SLOTS-1:0] return_q;
-  fail_t [COUNT-1:0]                hop_fail_back;
+  logic       [COUNT-1:0][NUM_SLOTS-1:0] hit;
+  logic       [COUNT-1:0][NUM_SLOTS-1:0] follow_q;
+  logic       [COUNT-1:0][NUM_SLOTS-1:0] return_q;
+  leaf_fail_t [COUNT-1:0]                hop_fail_back;
 
   for (genvar i = 0; i < COUNT; i++) begin : g_collar
     localparam int unsigned ID = FIRST + i;
     localparam desc_t DESC = desc_of(COLLAR_W'(ID));
     localparam int unsigned HOP = int'(DESC.distance) - BRANCH;
+    localparam int unsigned WIDTH = int'(DESC.width);
+
+    // return stage word, sized to the memory
+    typedef struct packed {
+      logic [TAG_W-1:0] tag;
+      logic [WIDTH-1:0] bits;
+    } hop_data_t;
 
     if (int'(DESC.distance) < BRANCH) begin : g_bad_distance
       $error("hmb_tbus_leaf: collar distance below its branch stages");
     end
 
-    logic [  NUM_SLOTS-1:0] first_hit;
-    logic [  NUM_SLOTS-1:0] pick;
-    logic                   following;
-    logic                   release_lane;
-    logic                   echo_back;
-    cmd_t                   forward;
-    logic [     CTRL_W-1:0] forward_ctrl_q;
-    logic [ CMD_DATA_W-1:0] forward_data_q;
-    logic [     CTRL_W-1:0] hop_cmd_ctrl;
-    logic [ CMD_DATA_W-1:0] hop_cmd_data;
-    logic [     CTRL_W-1:0] hop_fail_ctrl;
-    logic [FAIL_DATA_W-1:0] hop_fail_data;
-    logic [     CTRL_W-1:0] back_ctrl;
-    logic [FAIL_DATA_W-1:0] back_data;
+    logic      [ NUM_SLOTS-1:0] first_hit;
+    logic      [ NUM_SLOTS-1:0] pick;
+    logic                       following;
+    logic                       release_lane;
+    logic                       echo_back;
+    cmd_t                       forward;
+    logic      [    CTRL_W-1:0] forward_ctrl_q;
+    logic      [CMD_DATA_W-1:0] forward_data_q;
+    logic      [    CTRL_W-1:0] hop_cmd_ctrl;
+    logic      [CMD_DATA_W-1:0] hop_cmd_data;
+    logic      [    CTRL_W-1:0] hop_fail_ctrl;
+    hop_data_t                  hop_fail_data;
+    logic      [    CTRL_W-1:0] back_ctrl;
+    hop_data_t                  back_data;
+    logic                       unused_fail;
 
     for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_lane
       assign hit[i][s] = branch_cmd[s].kind == CMD_SELECT &&
@@ -168,12 +192,19 @@ module hmb_tbus_leaf
         .out_data(hop_cmd_data)
     );
 
-    assign hop_cmd[i] = {hop_cmd_ctrl, hop_cmd_data};
-    assign {hop_fail_ctrl, hop_fail_data} = hop_fail[i];
+    assign hop_cmd[i]         = {hop_cmd_ctrl, hop_cmd_data};
+
+    // The return stages drop the collar ID and the bits above the memory's
+    // width. The collar drives those bits to zero, and the ID is put back
+    // from the collar's position where the word enters the merge.
+    assign hop_fail_ctrl      = {hop_fail[i].valid, hop_fail[i].last};
+    assign hop_fail_data.tag  = hop_fail[i].tag;
+    assign hop_fail_data.bits = hop_fail[i].bits[WIDTH-1:0];
+    assign unused_fail        = ^{hop_fail[i].collar, hop_fail[i].bits};
 
     hmb_tbus_delay #(
         .CTRL_W(CTRL_W),
-        .DATA_W(FAIL_DATA_W),
+        .DATA_W($bits(hop_data_t)),
         .DEPTH (HOP)
     ) u_hop_fail (
         .clk     (clk),
@@ -184,16 +215,16 @@ module hmb_tbus_leaf
         .out_data(back_data)
     );
 
-    assign hop_fail_back[i] = {back_ctrl, back_data};
+    assign hop_fail_back[i] = {back_ctrl, COLLAR_W'(ID), back_data.tag, LEAF_W'(back_data.bits)};
   end
 
   // ===========================================================================
   // Fail merge per lane
   // ===========================================================================
   // A hop's word counts only with valid or last set, because the data bits
-  // of the hop stages are not reset.
-  fail_t [NUM_SLOTS-1:0] merge;
-  logic  [    COUNT-1:0] hop_word;
+  // of the hop stages are not reset and its collar field is a constant.
+  leaf_fail_t [NUM_SLOTS-1:0] merge;
+  logic       [    COUNT-1:0] hop_word;
 
   always_comb begin
     for (int i = 0; i < COUNT; i++) begin
@@ -217,14 +248,14 @@ module hmb_tbus_leaf
       merge_ctrl_q <= '0;
     end else begin
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        merge_ctrl_q[s] <= merge[s][FAIL_BITS-1-:CTRL_W];
+        merge_ctrl_q[s] <= merge[s][MERGE_BITS-1-:CTRL_W];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < NUM_SLOTS; s++) begin
-      merge_data_q[s] <= merge[s][FAIL_DATA_W-1:0];
+      merge_data_q[s] <= merge[s][MERGE_DATA_W-1:0];
     end
   end
 

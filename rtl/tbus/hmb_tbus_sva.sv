@@ -15,6 +15,7 @@ module hmb_tbus_sva
     input cmd_t  [NUM_SLOTS-1:0]                lane_cmd,
     input cmd_t  [    COUNT-1:0]                hop_cmd,
     input fail_t [    COUNT-1:0]                hop_fail,
+    input logic  [    COUNT-1:0]                hop_word,
     input logic  [    COUNT-1:0][NUM_SLOTS-1:0] hit,
     input logic  [    COUNT-1:0][NUM_SLOTS-1:0] follow_q,
     input logic  [    COUNT-1:0][NUM_SLOTS-1:0] return_q
@@ -53,6 +54,7 @@ module hmb_tbus_sva
   for (genvar i = 0; i < COUNT; i++) begin : g_collar
     localparam desc_t DESC = desc_of(COLLAR_W'(FIRST + i));
     localparam int unsigned D = int'(DESC.distance);
+    localparam int unsigned WIDTH = int'(DESC.width);
 
     logic [NUM_SLOTS-1:0] from_lane;
     logic                 returning;
@@ -83,8 +85,14 @@ module hmb_tbus_sva
       assert property (follow_q[i][s] |-> ##(D-BRANCH+1) hop_cmd[i] == history_q[D][s]);
     end
 
+    // a word back from the hop stages
     a_fail_selected :
-    assert property (hop_fail[i].valid || hop_fail[i].last |-> returning);
+    assert property (hop_word[i] |-> returning);
+
+    // the return stages keep neither the collar ID nor the bits above the width
+    a_fail_in_width :
+    assert property (hop_fail[i].valid || hop_fail[i].last |->
+        hop_fail[i].collar == COLLAR_W'(FIRST + i) && ({1'b0, hop_fail[i].bits} >> WIDTH) == '0);
   end
 
   // exactly one collar answers on a lane at a time
@@ -110,7 +118,8 @@ bind hmb_tbus_leaf hmb_tbus_sva #(
     .rst_n   (rst_n),
     .lane_cmd(lane_cmd),
     .hop_cmd (hop_cmd),
-    .hop_fail(hop_fail_back),
+    .hop_fail(hop_fail),
+    .hop_word(hop_word),
     .hit     (hit),
     .follow_q(follow_q),
     .return_q(return_q)

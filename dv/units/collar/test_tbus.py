@@ -16,9 +16,10 @@ from collar_model import KIND_END, KIND_OP, KIND_SELECT, Cmd, pack_fail
 HERE = Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
 
-# collar distances of the test build
-DISTANCE = [int(v) for v in re.findall(
-    r"distance: 3'd(\d)", (ROOT / "rtl/build/test/hmb_build_pkg.sv").read_text())]
+# collar widths and distances of the test build
+TABLE = (ROOT / "rtl/build/test/hmb_build_pkg.sv").read_text()
+WIDTH = [int(v) for v in re.findall(r"width: 8'd(\d+)", TABLE)]
+DISTANCE = [int(v) for v in re.findall(r"distance: 3'd(\d)", TABLE)]
 NUM_SLOTS = 8
 CMD_BITS = 28
 FAIL_BITS = 160
@@ -56,7 +57,9 @@ async def play(dut, plan, cycles):
             arrive = start + k + CMD_STAGES + dist
             hop_expect[(arrive, collar)] = cmd.pack()
             if cmd.kind == KIND_OP and rng.random() < 0.5:
-                word = pack_fail(1, 0, collar, cmd.tag, rng.getrandbits(144) | 1)
+                # a collar drives no fail bit above its memory's width
+                bits = rng.getrandbits(144) & ((1 << WIDTH[collar]) - 1)
+                word = pack_fail(1, 0, collar, cmd.tag, bits | 1)
             elif cmd.kind == KIND_END:
                 word = pack_fail(0, 1, collar, cmd.tag, 0)
             else:
