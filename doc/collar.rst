@@ -295,6 +295,37 @@ then the groups, and the second register drives the controller. The OR needs
 no arbitration because one collar follows a lane at a time, and a collar that
 is not selected contributes nothing.
 
+A collar never sets a fail bit at or above its memory's width, and its ID is
+fixed by its position. The last-hop stages therefore hold only the valid,
+last, tag and width bits of their collar, and the leaf puts the collar ID on
+the word where it enters the merge. Each later register holds the bits of the
+widest memory it serves, and the bits above that width reach the fail lane
+as constant zeros, so the lane carries the same word in the same cycle as a
+full-width return. The widths, with ``width(c)`` from the descriptor, are
+listed below.
+
+.. list-table:: Fail return registers
+   :header-rows: 1
+
+   * - Stage
+     - Count per lane
+     - Bits
+   * - Last hop of collar ``c``
+     - ``distance(c) - branch_stages(l)``, one lane
+     - ``8 + width(c)``: valid, last, tag, fail bits
+   * - Leaf merge register of leaf ``l``
+     - 1
+     - ``16 + max width(c)`` over the collars of the leaf: valid, last, collar, tag, fail bits
+   * - Branch stages of leaf ``l``
+     - ``branch_stages(l)``
+     - as the leaf merge register
+   * - Group merge register
+     - 1
+     - ``16 + max width(c)`` over the collars of the group's four leaves
+   * - Root merge register
+     - 1
+     - ``16 + max width(c)`` over the build
+
 3.4 Reset
 ---------
 
@@ -368,6 +399,8 @@ below.
      - Every non-IDLE command at a collar equals a lane command ``1 + d`` cycles earlier, and while the collar follows a lane, its command equals that lane's command ``1 + d`` cycles earlier.
    * - ``hmb_tbus_sva``
      - Fail words arrive only from collars with a return lane, and each lane has at most one such collar.
+   * - ``hmb_tbus_sva``
+     - A fail or END word from a collar carries that collar's ID and no bit at or above its memory's width (``a_fail_in_width``).
 
 6. Verification
 ===============
@@ -381,8 +414,9 @@ every cycle. The fail word is compared whole, zero included, except in the
 cycle after the first edge of a reset, where only its valid and last bits are
 defined. The collar and test bus benches start from a random register state
 (``+verilator+rand+reset+2``). The test bus benches compare the other fields
-of a command or fail word only when its control bits are set. The tests are
-listed below.
+of a command or fail word only when its control bits are set. The fail words
+that the test bus bench drives carry the collar's own ID and random bits
+within its memory's width, as a collar does. The tests are listed below.
 
 .. list-table:: Collar and test bus tests
    :header-rows: 1

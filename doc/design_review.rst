@@ -150,3 +150,8 @@ The findings and their status are listed in the table below.
      - Medium
      - The bits are cleared ahead of their register by the accept term, and ``out_valid_q`` drives the valid flag alone. The fail path latency is unchanged, and ``bits`` is still zero in every cycle without an accepted word.
      - ``make synth-pnr``, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
+   * - R-26
+     - In the full build every last-hop stage, leaf merge register and branch stage of the test bus carried the whole 144-bit fail word and the collar ID, although most memories are 16 to 72 bits wide and a collar's ID is fixed by its position. The test bus took 140,272 flops, 122,832 of them fail word registers, and 88,997 um2, more than the 256 collars together.
+     - Medium
+     - A collar's last-hop stages hold its valid, last and tag bits and its own memory width. The leaf puts the collar ID on the word where it enters the merge, and the merge, branch, group and root registers hold the widest memory they serve. The fail lane carries the same word in the same cycle. ``a_fail_in_width`` checks that a collar's word carries its own ID and no bit above its width.
+     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 130,952 flops and 69,453 um2, timing not finished (``doc/physical.rst``, section 4.4).

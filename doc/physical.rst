@@ -503,6 +503,81 @@ cuts, and the full build lost 13 ps on it in the buffer tree of the start
 signal. The power-on load of the load build took 4,653 cycles in
 ``test_power_on_load`` before and after.
 
+4.4 Test bus area
+-----------------
+
+In the full build the test bus was larger than the 256 collars together,
+and most of its flops held returning fail words. Every last-hop stage, leaf
+merge register and branch stage carried the whole 144-bit word with the
+collar ID, although most memories of the full build are 16 to 72 bits wide.
+The return path is now sized as follows (``doc/collar.rst``, section 3.3):
+
+* A collar's last-hop stages hold its valid, last and tag bits and the bits
+  of its own memory width. A collar never sets a higher bit, which
+  ``a_fail_in_width`` checks.
+* The collar ID is not carried through the hops. The leaf puts it on the word
+  where it enters the merge, because it is fixed by the collar's position.
+* The leaf merge register and the branch stages hold the widest memory of
+  the leaf, the group merge registers the widest of their four leaves and the
+  root registers the widest of the build.
+
+The fail lane carries the same word in the same cycle as before, with the
+bits above the widest memory tied to zero. The stage counts and the OR trees
+are unchanged, so no path gets deeper. The figures below were measured before
+and after the change. The pnr rows are the test bus rows of ``make
+synth-pnr``. The full rows come from ``make synth-unit SYNTH_UNIT=tbus
+SYNTH_BUILD=full``, which synthesizes the layout wrapper with every hop port
+free. The full row before the change is the previous release's run.
+
+.. list-table:: Test bus synthesis before and after the sizing
+   :header-rows: 1
+
+   * - Build, run
+     - Cells
+     - Flops
+     - Area (um2)
+     - Worst register path slack
+   * - pnr, before
+     - 5,467
+     - 2,900
+     - 1,324.2
+     - +1,579 ps
+   * - pnr, after
+     - 5,417
+     - 2,858
+     - 1,306.9
+     - +1,601 ps
+   * - full, before
+     - 462,130
+     - 140,272
+     - 88,997
+     - +1,419 ps
+   * - full, after
+     - 318,172
+     - 130,952
+     - 69,453
+     - not measured
+
+The pnr build gains little inside the test bus, because whole-build
+synthesis had already removed the bits that its collars tie to zero. Its
+other figures moved as well. The RA1 slices lost 87 flops each, because the
+fail lane bits above 32 are now constant where they were unreset flops. The
+whole build went from 166,951 to 165,547 cells, from 21,149 to 20,925 flops
+and from 23,986 um2 to 23,762 um2, and its worst setup slack from +480 ps to
++516 ps.
+
+In the full build the test bus lost 22% of its area and 6.6% of its flops.
+Every leaf of the full build serves one 144-bit memory, so the leaf merge
+registers and branch stages keep the full width. In the netlist after the
+change they hold 91,700 of the 130,952 flops, and the last-hop stages 16,200.
+The synthesis of the full unit took 2,206 s at 1.93 GB peak on the shared
+machine. Its timing step was stopped before it finished, so the full build
+has no slack figure after the change.
+
+The test bus has not been laid out again since the change. Its layout
+wrapper keeps the full ``fail_t`` hop ports, so the collar ID and the bits
+above each memory's width are unconnected input ports of the unit.
+
 5. Gate-Level Test
 ==================
 

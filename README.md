@@ -237,6 +237,12 @@ bus's 180 fewer flops was not traced. The netlist step took 534 s in this
 run and 4,040 s in the previous one, which shared the machine with more
 jobs. The cause of that difference was not traced either.
 
+The test bus fail return was then sized to the memory widths of its collars
+(`doc/physical.rst`, section 4.4). `make synth-pnr` on that RTL gave 165,547
+cells, 20,925 flops, 23,762 um2 and +516 ps of worst setup slack, with the
+test bus at 5,417 cells, 2,858 flops and 1,306.9 um2 and each RA1 slice at
+2,801 flops. The tables above are from the RTL before that change.
+
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
@@ -290,6 +296,11 @@ units.
 | distribution | 8,249 | 1,490 | 0 | 1,155 | +1,057 ps | +1,450 ps | not kept |
 | fuse | 6,123 | 1,155 | 0 | 883 | +874 ps | +1,397 ps | 81 s, 17 s |
 
+After the test bus fail return was sized to the memory widths, the same
+target gave the test bus 318,172 cells, 130,952 flops and 69,453 um2 in
+2,206 s of synthesis. Its timing step was stopped before it finished, so
+the slack figures of the test bus row are from the RTL before that change.
+
 No endpoint of these six units fails at 2.083 ns. The worst path of the
 sequencer is the microcode store readback from `uc_elem` to `uc_rdata`, 9
 cells deep. The budget stage of the first-batch pick, which adds the weights
@@ -325,7 +336,8 @@ Once the clock tree exists, a unit's input delays are taken from the
 earliest clock arrival at its registers (`doc/physical.rst`, section 3.3),
 because in the chip every unit input is launched by a register on the same
 clock tree. Every unit below ran with that reference. The test bus ran in
-the previous release on RTL that this release has not changed. The other
+the previous release, on RTL before its fail return was sized to the memory
+widths, and has not been laid out again. The other
 units ran on this release's RTL, the sequencer, the distribution and the
 collars after their area cuts.
 
