@@ -749,11 +749,10 @@ before.
 The cells fell by 12.6% and the area by 7.8%, and the flops are unchanged.
 The worst path in both runs starts at the valid and pivot bits of the store
 and passes the update decision to the must-repair tables, 25 cells deep
-before and 24 after. ``make synth-unit`` ended with an error in its summary
-step on this unit, because ``syn/report.py`` expects the design hierarchy
-totals of ``synth_stat.txt``, which a flat unit does not have. The figures
-were read from ``synth_stat.txt`` and ``timing.txt`` of the same runs, and no
-summary file was written.
+before and 24 after. A flat unit has no design hierarchy section in
+``synth_stat.txt``, so ``syn/report.py`` takes the totals from its one module
+table. The summary of the run after the cuts, read again that way, gives the
+figures above.
 
 4.5 RA2 area
 ------------

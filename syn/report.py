@@ -134,6 +134,7 @@ def read_stat(path):
     blocks = []
     section = None
     area = None
+    module_area = {}
     with open(path, encoding="utf-8") as handle:
         for raw in handle:
             line = raw.rstrip()
@@ -158,10 +159,20 @@ def read_stat(path):
                 blocks[-1][1].append((count, bool(item), name))
             elif kind == "area" and match.group(1) and section == "design hierarchy":
                 area = float(match.group(3))
+            elif kind == "area" and not match.group(1):
+                module_area[section] = float(match.group(3))
 
-    # the totals table is the one of the design hierarchy that counts cells
-    tables = [rows for name, rows in blocks
-              if name == "design hierarchy" and ("cells" in (row[2] for row in rows if not row[1]))]
+    # The totals table is the one of the design hierarchy that counts cells.
+    # A unit synthesized flat has one module and no hierarchy section, so its
+    # module table is the totals.
+    def counts_cells(rows):
+        return "cells" in (row[2] for row in rows if not row[1])
+
+    tables = [rows for name, rows in blocks if name == "design hierarchy" and counts_cells(rows)]
+    modules = [name for name, rows in blocks if name != "design hierarchy" and counts_cells(rows)]
+    if not tables and len(modules) == 1 and not any(name == "design hierarchy" for name, _ in blocks):
+        tables = [rows for name, rows in blocks if name == modules[0] and counts_cells(rows)]
+        area = module_area.get(modules[0])
     if len(tables) != 1:
         raise ReportError(f"{path}: no design hierarchy totals")
     if area is None:
