@@ -468,3 +468,35 @@ def reload_errors(descs, loads, rounds, untouched, label):
                 errors.append("%s: after reload %d collar %d holds %s, model %s" % (
                     label, number, cid, repair_text(held), repair_text(repair)))
     return errors[:8]
+
+
+# =============================================================================
+# Invariants
+# =============================================================================
+class Invariants:
+    """Counts of the checks behind the three invariants of a random run:
+    every fail at its address, no memory REPAIRED with a fault its repair
+    leaves uncovered, and every collar holding the file's image after every
+    load."""
+
+    def __init__(self):
+        self.fails = 0
+        self.repaired = 0
+        self.loads = 0
+        self.functional = 0
+
+    def text(self):
+        return ("%d logged fails at their address, %d REPAIRED memories covered, "
+                "%d loads against the file, %d functional reads" % (
+                    self.fails, self.repaired, self.loads, self.functional))
+
+
+def uncovered_errors(desc, faults, program, plan, repair, label, cid, held):
+    """A memory reported REPAIRED must pass the model's retest with the
+    repair that held names (the file word or the collar's image)."""
+    retest = filled_memory(desc, faults, "zero").run(program, repair, ops=plan)
+    if not retest:
+        return []
+    return ["%s: collar %d REPAIRED with %s %s, model retest fails: %s" % (
+        label, cid, held, repair_text(repair), fails_text(retest))]
+

@@ -15,6 +15,7 @@ import diag_env
 import fuse_env
 import hmb_env
 import scoreboard
+from random_env import FuncTraffic, Routed, run_diag_routed
 from fuse_env import FuseEnv, check_port_remap, expected_repair
 from scoreboard import prefix_errors
 from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
@@ -24,7 +25,7 @@ from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
 from hmb_model import fuse as fuse_model
 from hmb_model.diag import (check_stops, compare_log, diag_memories,
                             predict_logs)
-from hmb_model.fuse import RepairWord, Spare
+from hmb_model.fuse import RepairWord, Spare, chain_image, image_repair
 from hmb_model.memory import Repair
 from tap_env import Tap
 
@@ -38,6 +39,9 @@ IRQ_DONE = 1
 STEP_WEIGHTS = [("TEST", 5), ("REPAIR", 6), ("DIAG", 4), ("LOAD", 2), ("FUSE_PROG", 2),
                 ("FUSE_SENSE", 1), ("RESET", 2), ("IDLE_COMMANDS", 1)]
 REFUSED_OPCODES = [0, 7, 9, 10, 11, 12, 13, 14, 15]
+
+# Share of commands with functional traffic on the other collars
+TRAFFIC_SHARE = 0.4
 
 
 class CheckFailed(Exception):
@@ -60,6 +64,7 @@ class Bench:
         # Stimulus added later draws from its own generator, so that a seed
         # keeps its earlier sequence wherever the addition does not act.
         self.extra = random.Random("random-extra-%d" % seed)
+        self.traffic_rng = random.Random("random-traffic-%d" % seed)
         self.descs = env.descs
         self.nc = env.nc
         self.rrf = {cid: RepairWord() for cid in range(self.nc)}
@@ -70,6 +75,9 @@ class Bench:
         self.story = []
         self.errors = []
         self.error_bits = 0
+        self.faulty = set()
+        self.load_mark = len(env.loads)
+        self.invariants = scoreboard.Invariants()
 
     # -------------------------------------------------------------------------
     # Records and failures
@@ -145,10 +153,74 @@ class Bench:
         if expect_done and not (await env.read(REG["IRQ"])) & IRQ_DONE:
             errors.append("%s: IRQ.DONE not set" % label)
         errors += await hmb_env.image_errors(env, self.rrf, "%s: " % label)
+        errors += self.load_errors(label)
         self.fail(errors)
         await env.write(REG["ERROR"], 0x1F)
         await env.write(REG["IRQ"], IRQ_DONE)
         self.error_bits = 0
+
+    def load_errors(self, label):
+        """The images of the last chain load since the previous check against
+        the file model; loads inside a REPAIR are checked by its rounds."""
+        loads = self.env.loads_since(self.load_mark)
+        self.load_mark = len(self.env.loads)
+        if not loads:
+            return []
+        self.invariants.loads += 1
+        errors = []
+        for cid, desc in enumerate(self.descs):
+            want = chain_image(desc, self.rrf[cid])
+            if loads[-1][cid] != want:
+                errors.append("%s: collar %d held %s after the last load, model %s" % (
+                    label, cid, hmb_env.image_text(desc, loads[-1][cid]),
+                    hmb_env.image_text(desc, want)))
+        return errors[:6]
+
+    # -------------------------------------------------------------------------
+    # Functional traffic
+    # -------------------------------------------------------------------------
+    def traffic(self, tested, stable=None):
+        """Functional accesses beside a command, drawn with TRAFFIC_SHARE, on
+        collars without faults whose repair the command keeps (stable)."""
+        rng = self.traffic_rng
+        if rng.random() >= TRAFFIC_SHARE:
+            return None
+        idle = [cid for cid in range(self.nc) if cid not in tested and cid not in self.faulty
+                and (stable is None or cid in stable)]
+        repairs = {cid: self.loaded[cid] for cid in range(self.nc)}
+        gap = rng.choice([(1, 8), (4, 40), (20, 200)])
+        return FuncTraffic(self.env, idle, tested, repairs, random.Random(rng.random()),
+                           gap=gap).start()
+
+    async def watched_traffic(self, stable):
+        """Traffic beside a command that tests no memory, with the port
+        monitor on for it."""
+        traffic = self.traffic([], stable)
+        if traffic is not None:
+            self.env.clear_ops()
+            self.env.monitor_on = True
+        return traffic
+
+    async def unwatch_traffic(self, traffic, label):
+        if traffic is not None:
+            await self.end_traffic(traffic, label)
+            self.env.monitor_on = False
+            self.env.clear_ops()
+
+    async def end_traffic(self, traffic, label, ops=None):
+        """Stop the traffic and take its accesses out of the port record."""
+        if traffic is None:
+            return
+        await traffic.stop()
+        if ops is not None:
+            saved = self.env.ops
+            self.env.ops = ops
+        errors = traffic.strip()
+        if ops is not None:
+            self.env.ops = saved
+        self.note("  functional traffic: %s" % traffic.summary())
+        self.invariants.functional += traffic.reads_checked
+        self.fail(["%s: %s" % (label, line) for line in errors])
 
     async def remap_checks(self, collars, label):
         errors = []
@@ -194,6 +266,9 @@ class Bench:
     async def load(self, label, tap=False, abort_at=None):
         """LOAD of every chain; ABORT has no effect on it."""
         fuse_mark = self.fuse.mark()
+        stable = [cid for cid in range(self.nc)
+                  if expected_repair(self.descs[cid], self.rrf[cid]) == self.loaded[cid]]
+        traffic = await self.watched_traffic(stable)
         await self.command(OPC["LOAD"], tap=tap)
         if abort_at is not None:
             await ClockCycles(self.env.dut.clk, abort_at)
@@ -202,6 +277,7 @@ class Bench:
             if busy:
                 hmb_env.cover_event("abort_load")
         await self.env.wait_idle(poll=8)
+        await self.unwatch_traffic(traffic, label)
         if not self.fuse.done_falls_since(fuse_mark):
             self.fail(["%s: LOAD did not drop repair_done" % label])
         for cid in range(self.nc):
@@ -260,6 +336,7 @@ class Bench:
 
     async def load_faults(self, faults):
         await self.env.clear_faults()
+        self.faulty = {cid for cid, items in faults.items() if items}
         for cid, items in sorted(faults.items()):
             if items:
                 await self.env.load_faults(cid, items)
@@ -377,12 +454,14 @@ async def march_step(bench, opcode):
     fuse_mark = bench.fuse.mark()
     load_mark = len(env.loads)
     await bench.command(opcode, tap=tap)
+    traffic = bench.traffic(collars)
     waited = await bench.disturb(duration, allow_real=duration > 300)
     action = rng.choices(["none", "abort", "reset"], [7, 2, 1])[0]
     if action != "none":
         delay = rng.randint(1, max(2, int(duration * (2.5 if name == "REPAIR" else 1.1))))
         await ClockCycles(env.dut.clk, max(1, delay - waited))
         if action == "reset":
+            await bench.end_traffic(traffic, "%s before the reset" % name)
             env.monitor_on = False
             bench.note("  reset %d cycles after the command" % delay)
             hmb_env.cover_event("reset_march")
@@ -402,6 +481,7 @@ async def march_step(bench, opcode):
     else:
         aborted = False
     await env.wait_idle(poll=8)
+    await bench.end_traffic(traffic, name)
     env.monitor_on = False
     if len(run) < len(collars):
         hmb_env.cover_event("weight_skip")
@@ -436,6 +516,8 @@ async def march_step(bench, opcode):
         chunks = scoreboard.split_marches(ops, len(plan))
         for chunk in chunks:
             marches.append((cid, chunk[0].cycle, chunk[-1].cycle))
+        if traffic is not None:
+            errors += ["%s: %s" % (label, line) for line in traffic.inside_marches(cid, chunks)]
         if name == "TEST":
             fails = scoreboard.filled_memory(desc, faults[cid], "zero").run(
                 program, bench.loaded[cid], ops=plan)
@@ -476,11 +558,12 @@ async def march_step(bench, opcode):
             continue
         leaves = model.matching(status_name, word)
         if got == REPAIRED:
-            retest = scoreboard.filled_memory(desc, faults[cid], "zero").run(
-                program, word.repair(desc), ops=plan)
-            if retest:
-                errors.append("%s: collar %d REPAIRED with %s, model retest fails: %s" % (
-                    label, cid, scoreboard.word_text(word), scoreboard.fails_text(retest)))
+            bench.invariants.repaired += 1
+            errors += scoreboard.uncovered_errors(desc, faults[cid], program, plan,
+                                                  word.repair(desc), label, cid, "file word")
+            held = image_repair(desc, env.collar_images()[cid])
+            errors += scoreboard.uncovered_errors(desc, faults[cid], program, plan, held,
+                                                  label, cid, "collar image")
             added = [slot for slot in range(8) if word.spares[slot].valid and
                      not bench.rrf[cid].spares[slot].valid]
             hmb_env.cover_repair(len([s for s in added if s < 4]),
@@ -585,6 +668,7 @@ async def diag_step(bench):
     await env.write(REG["CTRL"], 0)
 
     was_reset = False
+    traffic = None
 
     async def on_stop(env, outcome, stop):
         nonlocal was_reset
@@ -592,6 +676,7 @@ async def diag_step(bench):
             diag_env.cover_diag_event("abort_while_stopped")
             return "abort"
         if reset_at == "stop" and bench.extra.random() < 0.5:
+            await bench.end_traffic(traffic, "DIAG before the reset")
             env.monitor_on = False
             bench.note("  reset at stop %d" % (len(outcome.stops) - 1))
             await reset_and_check(bench, "reset during DIAG")
@@ -603,11 +688,13 @@ async def diag_step(bench):
         return "resume"
 
     async def after_start(env, outcome):
-        nonlocal was_reset
+        nonlocal was_reset, traffic
+        traffic = bench.traffic(collars)
         total = sum(len(run.plan) for run in runs) or 1
         if reset_at == "running":
             delay = bench.extra.randint(1, total)
             await ClockCycles(env.dut.clk, delay)
+            await bench.end_traffic(traffic, "DIAG before the reset")
             env.monitor_on = False
             bench.note("  reset %d cycles after the command" % delay)
             await reset_and_check(bench, "reset during DIAG")
@@ -621,17 +708,25 @@ async def diag_step(bench):
             outcome.aborted = True
             diag_env.cover_diag_event("abort_while_running")
 
-    outcome = await diag_env.run_diag(env, collars, program, stop_n, on_stop=on_stop,
-                                      after_start=after_start)
+    async def before_end():
+        if traffic is not None:
+            await traffic.stop()
+
+    port = Routed(env, None, bench.extra)
+    outcome = await run_diag_routed(port, collars, program, stop_n, on_stop=on_stop,
+                                    after_start=after_start, before_end=before_end)
     if was_reset:
         values = [await env.read(diag_env.FLOG[reg]) for reg in ("CTRL", "STATUS", "PTR")]
         bench.fail(["reset during DIAG: FLOG_CTRL, FLOG_STATUS and FLOG_PTR %s after it" % [
             "%#x" % value for value in values]] if any(values) else [])
         return
+    await bench.end_traffic(traffic, "DIAG", ops=outcome.ops)
     if outcome.aborted:
         errors = await diag_abort_errors(env, runs, skipped, stop_n, outcome)
     else:
         errors = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+        bench.invariants.fails += sum(len(stop.image.entries) for stop in outcome.stops) + \
+            len(outcome.final.entries)
     bench.fail(["DIAG: %s" % line for line in errors])
     await bench.file_checks(collars, "DIAG")
     await bench.end_checks("DIAG")
@@ -725,6 +820,7 @@ async def fuse_prog_step(bench):
     if tap:
         bench.note("  FUSE_PROG over the TAP")
     mark = fuse.mark()
+    traffic = await bench.watched_traffic(range(env.nc))
     await bench.command(OPC["FUSE_PROG"], tap=tap)
     if abort:
         await ClockCycles(env.dut.clk, rng.randint(1, 40 * 16 * max(1, len(full.written))))
@@ -733,6 +829,7 @@ async def fuse_prog_step(bench):
         if busy:
             fuse_env.cover_event("abort_prog")
     await env.wait_idle(poll=8)
+    await bench.unwatch_traffic(traffic, "FUSE_PROG")
     pulses = fuse.pulses_since(mark)
     records = sorted({pulse.index for pulse in pulses})
     result = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records,
@@ -775,6 +872,9 @@ async def fuse_sense_step(bench):
     if tap:
         bench.note("  FUSE_SENSE over the TAP")
     mark = fuse.mark()
+    stable = [cid for cid in range(env.nc)
+              if expected_repair(env.descs[cid], model.words[cid]) == bench.loaded[cid]]
+    traffic = await bench.watched_traffic(stable)
     await bench.command(OPC["FUSE_SENSE"], tap=tap)
     if abort:
         await ClockCycles(env.dut.clk, bench.rng.randint(1, 3 * max(1, model.next)))
@@ -783,6 +883,7 @@ async def fuse_sense_step(bench):
         if busy:
             fuse_env.cover_event("abort_sense")
     await env.wait_idle(poll=8)
+    await bench.unwatch_traffic(traffic, "FUSE_SENSE")
     if not fuse.done_falls_since(mark):
         bench.fail(["FUSE_SENSE did not reload the chains"])
     bench.rrf = {cid: word.copy() for cid, word in model.words.items()}
@@ -1056,6 +1157,7 @@ async def random_run(dut, seed, steps):
         raise AssertionError(bench.report()) from None
     finally:
         env.log.info("seed %d: %d steps run", seed, len(bench.story))
+        env.log.info("seed %d: %s", seed, bench.invariants.text())
         hmb_env.export_coverage(bench_name(seed))
 
 
