@@ -484,11 +484,13 @@ class Invariants:
         self.repaired = 0
         self.loads = 0
         self.functional = 0
+        self.retests_after_abort = 0
 
     def text(self):
         return ("%d logged fails at their address, %d REPAIRED memories covered, "
-                "%d loads against the file, %d functional reads" % (
-                    self.fails, self.repaired, self.loads, self.functional))
+                "%d loads against the file, %d functional reads, %d retests after "
+                "ABORT" % (self.fails, self.repaired, self.loads, self.functional,
+                           self.retests_after_abort))
 
 
 def uncovered_errors(desc, faults, program, plan, repair, label, cid, held):
@@ -500,3 +502,44 @@ def uncovered_errors(desc, faults, program, plan, repair, label, cid, held):
     return ["%s: collar %d REPAIRED with %s %s, model retest fails: %s" % (
         label, cid, held, repair_text(repair), fails_text(retest))]
 
+
+# =============================================================================
+# ABORT after new spares
+# =============================================================================
+def word_with(start, repair):
+    """start with the spares of repair that it does not hold, marked fresh."""
+    word = start.copy()
+    for slot, addr in repair.rows.items():
+        if not start.spares[slot].valid:
+            word.spares[slot] = Spare(valid=True, fresh=True, addr=addr)
+    for slot, addr in repair.cols.items():
+        if not start.spares[4 + slot].valid:
+            word.spares[4 + slot] = Spare(valid=True, fresh=True, addr=addr)
+    return word
+
+
+def aborted_repair_errors(env, cid, model, chunks, plan, loads, label):
+    """A REPAIR memory set NOT_TESTED by ABORT after its spares were dropped.
+
+    March k after the first ran with the repair that the k-th chain load of
+    the command gave the collar, so the spare indexes of its new lines are
+    read from the loads. Every march must match its repair, and the repairs
+    must be those of one model outcome, round by round."""
+    desc = env.descs[cid]
+    held = [model.start.repair(desc)] + [image_repair(desc, images[cid]) for images in loads]
+    if len(chunks) > len(held):
+        return ["%s: collar %d ran %d marches after %d chain loads" % (
+            label, cid, len(chunks), len(held) - 1)]
+    used = held[:len(chunks)]
+    errors = march_errors(env, cid, chunks, used, plan, True, label)
+    if errors or len(chunks) < 2:
+        return errors
+    word = word_with(model.start, used[-1])
+    for leaf in model.leaves:
+        if len(leaf.repairs) >= len(used) and \
+                model.repairs_for(leaf, word)[:len(used)] == used:
+            return []
+    if not model.complete:
+        return []
+    return ["%s: collar %d retested with %s after ABORT, no model outcome has them" % (
+        label, cid, ", ".join(repair_text(repair) for repair in used))]

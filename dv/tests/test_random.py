@@ -544,17 +544,10 @@ async def march_step(bench, opcode):
             if word != bench.rrf[cid]:
                 errors.append("%s: collar %d NOT_TESTED after ABORT with word %s, before %s" % (
                     label, cid, scoreboard.word_text(word), scoreboard.word_text(bench.rrf[cid])))
-            # the retest repairs are unknown once the spares are dropped,
-            # so any leaf whose marches the port shows will do
-            for leaf in model.leaves:
-                if not scoreboard.march_errors(env, cid, chunks, leaf.repairs, plan, True,
-                                               label):
-                    break
-            else:
-                if len(chunks) > 1 and not model.spare_faults:
-                    chunks = chunks[:1]
-                errors += scoreboard.march_errors(env, cid, chunks, model.leaves[0].repairs,
-                                                  plan, True, label)
+            # the dropped spares' indexes come from the chain loads
+            errors += scoreboard.aborted_repair_errors(env, cid, model, chunks, plan,
+                                                       env.loads_since(load_mark), label)
+            bench.invariants.retests_after_abort += max(0, len(chunks) - 1)
             continue
         leaves = model.matching(status_name, word)
         if got == REPAIRED:
