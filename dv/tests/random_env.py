@@ -269,9 +269,20 @@ class Routed:
         return (word >> (4 * (cid % 8))) & 0xF
 
     async def load_program(self, program):
+        """The program's own elements go over the TAP at the write share,
+        back to back, after every other element word over APB."""
+        routed = []
         for number, (ops, ctrl) in enumerate(hmb_env.encode_words(program)):
-            await self.write(REG["UC_OPS"] + 8 * number, ops)
-            await self.write(REG["UC_CTRL"] + 8 * number, ctrl)
+            for addr, data in ((REG["UC_OPS"] + 8 * number, ops),
+                               (REG["UC_CTRL"] + 8 * number, ctrl)):
+                if self._tap is not None and number < len(program) and \
+                        self._rng.random() < self.write_share:
+                    self._note("write", addr)
+                    routed.append((addr, data))
+                else:
+                    await self._env.write(addr, data)
+        if routed:
+            await tap_write_run(self._tap, routed)
 
     async def enable(self, collars):
         words = [0] * 8
@@ -279,6 +290,52 @@ class Routed:
             words[cid // 32] |= 1 << (cid % 32)
         for index, word in enumerate(words[:(self._env.nc + 31) // 32]):
             await self.write(REG["ENABLE"] + 4 * index, word)
+
+
+async def tap_write_at(tap, env, addr, data, offset):
+    """Start a TAP write and return offset clk cycles after its scan enters
+    Exit1-DR, 1.5 tck periods before Update-DR acts; the scan task is
+    returned for joining."""
+    tap.on_exit1.clear()
+    task = cocotb.start_soon(tap.scan_reg(addr, data, write=True, start=True))
+    await tap.on_exit1.wait()
+    if offset:
+        await ClockCycles(env.dut.clk, offset)
+    return task
+
+
+async def tap_write_run(tap, writes):
+    """TAP writes back to back, one scan each. The scan that starts a write
+    captures the result of the one before, which is complete after four tck
+    cycles in Run-Test/Idle before Capture-DR (16.2). The driver leaves out
+    its idle cycles on every other scan, so they are walked here. A write
+    that is not complete then is an error, because the next START would
+    have been ignored."""
+    for number, (addr, data) in enumerate(writes):
+        if number:
+            await tap.walk([0] * 4)
+            tap.resync()
+        capture = await tap.scan_reg(addr, data, write=True, start=True)
+        if number:
+            _check_write(capture, writes[number - 1])
+    _check_write(await tap_result(tap), writes[-1])
+
+
+def _check_write(capture, access):
+    addr, data = access
+    assert capture.ready, "TAP write of %#x (%#x) not complete at the next scan's " \
+        "Capture-DR: %r" % (addr, data, capture)
+    assert not capture.error and not capture.data, "TAP write of %#x (%#x): %r" % (
+        addr, data, capture)
+
+
+async def tap_result(tap, scans=20):
+    """The capture of the last TAP access once READY is set."""
+    for _ in range(scans):
+        capture = await tap.scan_reg()
+        if capture.ready:
+            return capture
+    raise AssertionError("TAP access not complete after %d scans" % scans)
 
 
 # =============================================================================

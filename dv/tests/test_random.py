@@ -15,6 +15,7 @@ import diag_env
 import fuse_env
 import hmb_env
 import scoreboard
+import random_env
 from random_env import FuncTraffic, Routed, run_diag_routed
 from fuse_env import FuseEnv, check_port_remap, expected_repair
 from scoreboard import prefix_errors
@@ -43,6 +44,17 @@ REFUSED_OPCODES = [0, 7, 9, 10, 11, 12, 13, 14, 15]
 # Share of commands with functional traffic on the other collars
 TRAFFIC_SHARE = 0.4
 
+# Shares of steps with TAP traffic in soak seeds: a microcode load, counter
+# reads, RRF writes, a DIAG with its resumes and dump, and an APB and TAP
+# exchange. A TAP access takes about 1,200 clk cycles, so the CI seeds draw
+# them at CI_TAP_SCALE of these shares.
+TAP_MICROCODE = 0.25
+TAP_COUNTERS = 0.2
+TAP_RRF = 0.3
+TAP_DIAG = 0.4
+TAP_EXCHANGE = 0.15
+CI_TAP_SCALE = 0.25
+
 
 class CheckFailed(Exception):
     pass
@@ -55,7 +67,7 @@ class Bench:
     """Model state beside the design: repair register file, collar repairs,
     fuse array, and a record of the stimulus for a short failing case."""
 
-    def __init__(self, env, fuse, tap, seed):
+    def __init__(self, env, fuse, tap, seed, soak=False):
         self.env = env
         self.fuse = fuse
         self.tap = tap
@@ -65,6 +77,8 @@ class Bench:
         # keeps its earlier sequence wherever the addition does not act.
         self.extra = random.Random("random-extra-%d" % seed)
         self.traffic_rng = random.Random("random-traffic-%d" % seed)
+        self.tap_rng = random.Random("random-tap-%d" % seed)
+        self.tap_scale = 1.0 if soak else CI_TAP_SCALE
         self.descs = env.descs
         self.nc = env.nc
         self.rrf = {cid: RepairWord() for cid in range(self.nc)}
@@ -259,9 +273,33 @@ class Bench:
                                               addr=self.rng.randrange(desc.width))
         return word
 
-    async def write_word(self, cid, word):
-        await self.env.rrf_write(cid, word.fields, word.flags)
+    async def write_word(self, cid, word, tap=False):
+        if tap:
+            await self.tap_rrf_write(cid, word)
+        else:
+            await self.env.rrf_write(cid, word.fields, word.flags)
         self.rrf[cid] = word.copy()
+
+    async def tap_rrf_write(self, cid, word):
+        """RRF_CMD write with every register written over the TAP."""
+        fields = word.fields
+        writes = [(REG["RRF_DATA"] + 4 * index, fields[2 * index] | fields[2 * index + 1] << 16)
+                  for index in range(4)]
+        writes += [(REG["RRF_FLAGS"], word.flags), (REG["RRF_ADDR"], cid), (REG["RRF_CMD"], 2)]
+        await random_env.tap_write_run(self.tap, writes)
+        for _ in range(200):
+            if (await self.env.status()) & hmb_env.ST_RRF_READY:
+                return
+        self.fail(["RRF_READY stays low after an RRF_CMD write over the TAP"])
+
+    def over_tap(self, share):
+        """Draws a step's TAP traffic."""
+        return self.tap is not None and self.tap_rng.random() < share * self.tap_scale
+
+    def port(self, share, read_budget=0, cmd_share=0.0):
+        """Register access with a share of the writes over the TAP."""
+        return Routed(self.env, self.tap, self.tap_rng, write_share=share,
+                      read_budget=read_budget, cmd_share=cmd_share)
 
     async def load(self, label, tap=False, abort_at=None):
         """LOAD of every chain; ABORT has no effect on it."""
@@ -437,7 +475,12 @@ async def march_step(bench, opcode):
         faults[cid] = items
         models[cid] = model
     await bench.load_faults(faults)
-    await env.load_program(program)
+    if bench.over_tap(TAP_MICROCODE):
+        port = bench.port(0.5)
+        await port.load_program(program)
+        bench.note("  microcode with %d of its writes over the TAP" % len(port.routed))
+    else:
+        await env.load_program(program)
     bench.note("%s collars %s budget %d ABORT_STOP %d program %s %s faults %s" % (
         name, collars, budget, abort_stop, key, scoreboard.notation(program),
         bench.faults_text(faults)))
@@ -590,8 +633,9 @@ async def march_step(bench, opcode):
     # counters, order and budget
     counts = [sum(1 for cid in collars if states[cid] == code)
               for code in (PASS, FAIL, REPAIRED, IRREPARABLE)]
-    got_counts = [await env.read(REG[reg]) for reg in ("CNT_PASS", "CNT_FAIL", "CNT_REPAIR",
-                                                       "CNT_IRREP")]
+    reader = bench.port(0, read_budget=2) if bench.over_tap(TAP_COUNTERS) else env
+    got_counts = [await reader.read(REG[reg]) for reg in ("CNT_PASS", "CNT_FAIL", "CNT_REPAIR",
+                                                          "CNT_IRREP")]
     if counts != got_counts:
         errors.append("%s: counters %s, statuses give %s" % (label, got_counts, counts))
     errors += ["%s: %s" % (label, line) for line in scoreboard.order_errors(
@@ -705,9 +749,14 @@ async def diag_step(bench):
         if traffic is not None:
             await traffic.stop()
 
-    port = Routed(env, None, bench.extra)
+    if bench.over_tap(TAP_DIAG):
+        port = bench.port(0.3, read_budget=2, cmd_share=0.6)
+    else:
+        port = Routed(env, None, bench.extra)
     outcome = await run_diag_routed(port, collars, program, stop_n, on_stop=on_stop,
                                     after_start=after_start, before_end=before_end)
+    if port.routed:
+        bench.note("  over the TAP: %s" % ", ".join(port.routed[:12]))
     if was_reset:
         values = [await env.read(diag_env.FLOG[reg]) for reg in ("CTRL", "STATUS", "PTR")]
         bench.fail(["reset during DIAG: FLOG_CTRL, FLOG_STATUS and FLOG_PTR %s after it" % [
@@ -785,8 +834,11 @@ async def load_step(bench):
     env = bench.env
     rng = bench.rng
     collars = bench.sample(rng.randint(1, 3))
-    for cid in collars:
-        await bench.write_word(cid, bench.random_word(env.descs[cid]))
+    tap_rrf = bench.over_tap(TAP_RRF)
+    for number, cid in enumerate(collars):
+        await bench.write_word(cid, bench.random_word(env.descs[cid]), tap=tap_rrf and not number)
+    if tap_rrf:
+        bench.note("RRF write of collar %d over the TAP" % collars[0])
     await bench.file_checks(collars, "RRF writes")
     tap = bench.use_tap()
     abort_at = rng.randint(1, 200) if rng.random() < 0.3 else None
@@ -1063,6 +1115,100 @@ async def command_sweep(bench):
 
 
 # =============================================================================
+# APB and TAP at once
+# =============================================================================
+# Registers that both ports write in an exchange, with their stored bits
+EXCHANGE_REGISTERS = [
+    ("BUDGET", REG["BUDGET"], 0xFFF),
+    ("CTRL", REG["CTRL"], 0x3),
+    ("RRF_ADDR", REG["RRF_ADDR"], 0xFF),
+    ("RRF_DATA1", REG["RRF_DATA"] + 4, 0xFFFFFFFF),
+    ("UC_OPS5", REG["UC_OPS"] + 8 * 5, 0xFFFFFFFF),
+    ("FLOG_PTR", diag_env.FLOG["PTR"], 0x7F),
+]
+
+# clk cycles after the TAP scan enters Exit1-DR. Update-DR acts 1.5 tck
+# periods (15 cycles) after it, so an APB write that completes by then is
+# served first. The request crosses in two synchronizer flops and is served
+# within a few cycles, so an APB write that starts 40 cycles after Exit1-DR
+# is served last. In between either order is allowed.
+APB_FIRST_BY = 8
+TAP_FIRST_FROM = 40
+
+
+async def exchange_step(bench):
+    """APB and TAP writes to one register or to CMD close together."""
+    rng = bench.tap_rng
+    kind = rng.choices(["register", "command"], [5, 2])[0]
+    if kind == "register":
+        await register_exchange(bench)
+    else:
+        await command_exchange(bench)
+
+
+async def register_exchange(bench):
+    env = bench.env
+    tap = bench.tap
+    rng = bench.tap_rng
+    name, addr, bits = rng.choice(EXCHANGE_REGISTERS)
+    tap_value = rng.getrandbits(32) & bits
+    apb_value = rng.getrandbits(32) & bits
+    offset = rng.randint(0, 50)
+    task = await random_env.tap_write_at(tap, env, addr, tap_value, offset)
+    _, error, _, _ = await hmb_env.pin_transfer(env, addr, True, apb_value)
+    await task
+    capture = await random_env.tap_result(tap)
+    final = await env.read(addr)
+    if offset <= APB_FIRST_BY:
+        allowed = {tap_value}
+    elif offset >= TAP_FIRST_FROM:
+        allowed = {apb_value}
+    else:
+        allowed = {tap_value, apb_value}
+    bench.note("%s written over the TAP (%#x) and APB (%#x) %d cycles after Exit1-DR: %#x" % (
+        name, tap_value, apb_value, offset, final))
+    errors = []
+    if error or capture.error or capture.data:
+        errors.append("%s exchange: PSLVERR %d, TAP %r" % (name, error, capture))
+    if final not in allowed:
+        errors.append("%s exchange at offset %d: %#x, expected %s" % (
+            name, offset, final, " or ".join("%#x" % value for value in sorted(allowed))))
+    bench.fail(errors)
+    if name == "BUDGET":
+        bench.budget = final
+    elif name == "CTRL":
+        await env.write(REG["CTRL"], 0)
+
+
+async def command_exchange(bench):
+    """LOAD written on both ports close together: exactly one runs and the
+    other is refused with ERROR.CMD (4.1 and 5.1)."""
+    env = bench.env
+    rng = bench.tap_rng
+    offset = rng.randint(0, 40)
+    mark = bench.fuse.mark()
+    bench.note("LOAD over the TAP and APB %d cycles after Exit1-DR" % offset)
+    task = await random_env.tap_write_at(bench.tap, env, REG["CMD"], OPC["LOAD"], offset)
+    hmb_env.cover_command(OPC["LOAD"], False)
+    _, error, _, _ = await hmb_env.pin_transfer(env, REG["CMD"], True, OPC["LOAD"])
+    await task
+    capture = await random_env.tap_result(bench.tap)
+    await env.wait_idle(poll=8)
+    falls = len(bench.fuse.done_falls_since(mark))
+    errors = []
+    if error or capture.error:
+        errors.append("LOAD exchange: PSLVERR %d, TAP %r" % (error, capture))
+    if falls != 1:
+        errors.append("LOAD exchange: %d chain loads, expected one" % falls)
+    bench.fail(errors)
+    bench.error_bits |= ERR_CMD
+    for cid in range(bench.nc):
+        bench.loaded[cid] = expected_repair(bench.descs[cid], bench.rrf[cid])
+    await bench.end_checks("LOAD exchange")
+
+
+
+# =============================================================================
 # Sequence
 # =============================================================================
 def start_array(rng, descs, bad):
@@ -1099,7 +1245,7 @@ async def clear_time_zero_preload(env, fuse):
     return sorted(written), sorted(stuck)
 
 
-async def random_run(dut, seed, steps):
+async def random_run(dut, seed, steps, soak=False):
     env = Env(dut)
     dut.efuse_preload_stuck.value = 0
     dut.efuse_peek_addr.value = 0
@@ -1112,7 +1258,7 @@ async def random_run(dut, seed, steps):
     written, stuck = await clear_time_zero_preload(env, fuse)
     await env.power_on(limit=60000)
     tap = await Tap(dut).start()
-    bench = Bench(env, fuse, tap, seed)
+    bench = Bench(env, fuse, tap, seed, soak=soak)
     hmb_env.cover_event("reset_power_on")
     if written or stuck:
         bench.note("cleared a time-zero preload of records %s, stuck masks %s" % (
@@ -1130,6 +1276,8 @@ async def random_run(dut, seed, steps):
         kinds, weights = zip(*STEP_WEIGHTS)
         for number in range(steps):
             kind = bench.rng.choices(kinds, weights)[0]
+            if bench.over_tap(TAP_EXCHANGE):
+                await exchange_step(bench)
             if kind in ("TEST", "REPAIR"):
                 await march_step(bench, OPC[kind])
             elif kind == "DIAG":
@@ -1178,7 +1326,7 @@ async def soak(dut):
     """Random command sequence on the seed given by HMB_RANDOM_SEED."""
     seed = int(os.environ.get("HMB_RANDOM_SEED", "0"))
     assert seed, "HMB_RANDOM_SEED not set"
-    await random_run(dut, seed, SOAK_STEPS)
+    await random_run(dut, seed, SOAK_STEPS, soak=True)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
