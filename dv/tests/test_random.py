@@ -28,6 +28,7 @@ from hmb_model.diag import (check_stops, compare_log, diag_memories,
                             predict_logs)
 from hmb_model.fuse import RepairWord, Spare, chain_image, image_repair
 from hmb_model.memory import Repair
+import tap_env
 from tap_env import Tap
 
 WATCHDOG_US = 40000
@@ -55,6 +56,11 @@ TAP_DIAG = 0.4
 TAP_EXCHANGE = 0.15
 CI_TAP_SCALE = 0.25
 
+# Shares of a pending TAP write across an idle clk reset, and of a stuck
+# fuse bit under a FUSE_PROG record
+PENDING_RESET = 0.5
+STUCK_FUSE = 0.3
+
 
 class CheckFailed(Exception):
     pass
@@ -79,6 +85,8 @@ class Bench:
         self.traffic_rng = random.Random("random-traffic-%d" % seed)
         self.tap_rng = random.Random("random-tap-%d" % seed)
         self.tap_scale = 1.0 if soak else CI_TAP_SCALE
+        self.fuse_rng = random.Random("random-fuse-%d" % seed)
+        self.stuck = {}
         self.descs = env.descs
         self.nc = env.nc
         self.rrf = {cid: RepairWord() for cid in range(self.nc)}
@@ -857,7 +865,17 @@ async def fuse_prog_step(bench):
     nxt, _ = await fuse.status()
     if nxt != bench.next:
         bench.fail(["FUSE_STATUS.NEXT %d, model %d" % (nxt, bench.next)])
-    full = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records)
+    full = fuse_model.program(before, bench.array, nxt, env.descs, stuck=bench.stuck,
+                              records=fuse.records)
+    if full.written and bench.fuse_rng.random() < STUCK_FUSE:
+        index, intended = bench.fuse_rng.choice(full.written)
+        ones = [bit for bit in range(32) if intended >> bit & 1]
+        mask = sum(1 << bit for bit in bench.fuse_rng.sample(ones, bench.fuse_rng.randint(1, 2)))
+        await fuse.preload({index: mask}, stuck=True)
+        bench.stuck[index] = mask
+        bench.note("stuck-at-0 fuse bits %#x in record %d" % (mask, index))
+        full = fuse_model.program(before, bench.array, nxt, env.descs, stuck=bench.stuck,
+                                  records=fuse.records)
     abort = rng.random() < 0.3 and len(full.written) > 0
     bench.note("FUSE_PROG with %d records to write at %d%s" % (
         len(full.written), nxt, " and ABORT" if abort else ""))
@@ -877,8 +895,8 @@ async def fuse_prog_step(bench):
     await bench.unwatch_traffic(traffic, "FUSE_PROG")
     pulses = fuse.pulses_since(mark)
     records = sorted({pulse.index for pulse in pulses})
-    result = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records,
-                                abort_after=len(records))
+    result = fuse_model.program(before, bench.array, nxt, env.descs, stuck=bench.stuck,
+                                records=fuse.records, abort_after=len(records))
     errors = fuse_env.program_errors(result, pulses, fuse.senses_since(mark))
     got_array = await fuse.array()
     want_array = {k: v for k, v in result.array.items() if v}
@@ -1019,13 +1037,20 @@ async def reset_step(bench):
     if kind == "FUSE_PROG":
         nxt, _ = await bench.fuse.status()
         intended = dict(fuse_model.program(bench.rrf, bench.array, nxt, env.descs,
+                                           stuck=bench.stuck,
                                            records=bench.fuse.records).written)
     if kind != "idle":
         await bench.command(OPC[kind])
-    await ClockCycles(env.dut.clk, delay)
+    pending = None
+    if kind == "idle" and bench.over_tap(PENDING_RESET):
+        pending = await pending_tap_write(bench)
+    else:
+        await ClockCycles(env.dut.clk, delay)
     if kind == "LOAD" and (await env.status()) & ST_BUSY:
         hmb_env.cover_event("reset_load")
     await reset_and_check(bench, "reset during %s" % kind, intended=intended)
+    if pending is not None:
+        await pending_tap_checks(bench, *pending)
 
 
 async def idle_commands_step(bench):
@@ -1137,13 +1162,16 @@ TAP_FIRST_FROM = 40
 
 
 async def exchange_step(bench):
-    """APB and TAP writes to one register or to CMD close together."""
+    """APB and TAP writes to one register or to CMD close together, or a
+    trst_n pulse after a TAP write."""
     rng = bench.tap_rng
-    kind = rng.choices(["register", "command"], [5, 2])[0]
+    kind = rng.choices(["register", "command", "trst"], [5, 2, 2])[0]
     if kind == "register":
         await register_exchange(bench)
-    else:
+    elif kind == "command":
         await command_exchange(bench)
+    else:
+        await trst_exchange(bench)
 
 
 async def register_exchange(bench):
@@ -1206,6 +1234,75 @@ async def command_exchange(bench):
         bench.loaded[cid] = expected_repair(bench.descs[cid], bench.rrf[cid])
     await bench.end_checks("LOAD exchange")
 
+
+async def trst_exchange(bench):
+    """trst_n with a TAP write pending: the scan stops in Run-Test/Idle one
+    tck edge after Update-DR, so the TAP cannot see the acknowledge fall.
+    The result is cleared, and the clk side finishes the write once it has
+    taken the request, which it has 20 clk cycles after the scan."""
+    env = bench.env
+    tap = bench.tap
+    rng = bench.tap_rng
+    name, addr, bits = rng.choice(EXCHANGE_REGISTERS)
+    before = await env.read(addr)
+    value = rng.getrandbits(32) & bits
+    await tap.ir(tap_env.IR_REG_ACCESS)
+    word = tap_env.reg_word(addr, value, write=True, start=True)
+    await tap.scan_bits([word >> bit & 1 for bit in range(tap_env.REG_DR_W)])
+    wait = rng.randint(0, 40)
+    await ClockCycles(env.dut.clk, wait)
+    await tap.trst()
+    capture = await tap.scan_reg()
+    await ClockCycles(env.dut.clk, 20)
+    final = await env.read(addr)
+    bench.note("trst_n %d cycles after a TAP write of %s (%#x, before %#x): %#x" % (
+        wait, name, value, before, final))
+    allowed = {value} if wait >= 20 else {before, value}
+    errors = []
+    if capture.raw != 1 << 32:
+        errors.append("trst_n with a TAP write of %s pending: %r, expected READY alone" % (
+            name, capture))
+    if final not in allowed:
+        errors.append("trst_n %d cycles after a TAP write of %s: %#x, expected %s" % (
+            wait, name, final, " or ".join("%#x" % item for item in sorted(allowed))))
+    check = await tap.read(addr)
+    if check != final:
+        errors.append("TAP read of %s after trst_n: %#x, APB %#x" % (name, check, final))
+    bench.fail(errors)
+    if name == "BUDGET":
+        bench.budget = final
+    elif name == "CTRL":
+        await env.write(REG["CTRL"], 0)
+
+
+async def pending_tap_write(bench):
+    """Start a TAP write of BUDGET or CTRL and return when its request has
+    risen, so that rst_n falls with the access pending or just served."""
+    env = bench.env
+    rng = bench.tap_rng
+    name = rng.choice(["BUDGET", "CTRL"])
+    value = rng.randint(1, 0xFFE) if name == "BUDGET" else rng.randint(1, 3)
+    offset = rng.randint(16, 80)
+    bench.note("  TAP write of %s (%#x) pending, rst_n %d cycles after Exit1-DR" % (
+        name, value, offset))
+    task = await random_env.tap_write_at(bench.tap, env, REG[name], value, offset)
+    return name, task
+
+
+async def pending_tap_checks(bench, name, task):
+    """The write pending over the reset completes with READY, with ERROR when
+    it was still pending, and it is never served after the reset."""
+    env = bench.env
+    await task
+    capture = await random_env.tap_result(bench.tap)
+    errors = []
+    if not capture.ready or capture.data or capture.upper:
+        errors.append("TAP write of %s pending over rst_n: %r" % (name, capture))
+    value = await env.read(REG[name])
+    if value != (0xFFF if name == "BUDGET" else 0):
+        errors.append("TAP write of %s pending over rst_n: %#x after the reset" % (name, value))
+    bench.note("  pending TAP write completed with ERROR %d" % capture.error)
+    bench.fail(errors)
 
 
 # =============================================================================
