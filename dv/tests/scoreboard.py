@@ -29,12 +29,12 @@ MAX_BRANCHES = 400
 # =============================================================================
 # Programs
 # =============================================================================
-def random_program(rng, noisy=0.0):
-    """Valid microcode that a fault-free memory passes, unless noisy flips
-    reads. The first element writes every address before reading it, and an
-    element whose background differs from the last write, or that starts a
-    loop body, opens with a write."""
-    count = rng.randint(2, 7)
+def random_program(rng, noisy=0.0, most=7):
+    """Valid microcode of 2 to most elements that a fault-free memory passes,
+    unless noisy flips reads. The first element writes every address before
+    reading it, and an element whose background differs from the last write,
+    or that starts a loop body, opens with a write."""
+    count = rng.randint(2, most)
     loop_at = rng.randrange(1, count) if count > 1 and rng.random() < 0.4 else None
     loop_to = rng.randint(0, loop_at) if loop_at is not None else None
     program = []
@@ -96,8 +96,8 @@ def notation(program):
     return "{" + "; ".join(parts) + "}"
 
 
-def short_enough(program, descs):
-    return all(op_count(program, desc) <= MAX_PLAN_OPS for desc in descs)
+def short_enough(program, descs, cap=MAX_PLAN_OPS):
+    return all(op_count(program, desc) <= cap for desc in descs)
 
 
 # =============================================================================

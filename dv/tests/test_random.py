@@ -38,6 +38,10 @@ SOAK_STEPS = 14
 FULL_DEPTH = 7
 IRQ_DONE = 1
 
+# Plan caps of the soak profiles, in OPs per memory
+LONG_PLAN_OPS = 20000
+FULL_DEPTH_OPS = 100000
+
 STEP_WEIGHTS = [("TEST", 5), ("REPAIR", 6), ("DIAG", 4), ("LOAD", 2), ("FUSE_PROG", 2),
                 ("FUSE_SENSE", 1), ("RESET", 2), ("IDLE_COMMANDS", 1)]
 REFUSED_OPCODES = [0, 7, 9, 10, 11, 12, 13, 14, 15]
@@ -64,6 +68,33 @@ STUCK_FUSE = 0.3
 
 class CheckFailed(Exception):
     pass
+
+
+class Profile:
+    """Stimulus that only soak seeds draw, so that the CI seeds stay short:
+    the 16K-word collar, programs of up to 16 elements on longer plans, and
+    DIAG of every memory."""
+
+    def __init__(self, seed, soak):
+        self.full_depth = soak and seed % 8 == 1
+        self.long_programs = soak and seed % 2 == 0
+        self.diag_all = soak and seed % 4 == 2
+        self.diag_full_depth = soak and seed % 8 == 2
+        self.rng = random.Random("random-wide-%d" % seed)
+
+    def text(self):
+        parts = [name for name in ("full_depth", "long_programs", "diag_all",
+                                   "diag_full_depth")
+                 if getattr(self, name)]
+        return ", ".join(parts) or "CI"
+
+    def elements(self):
+        return 16 if self.long_programs else 7
+
+    def cap(self, collars):
+        if FULL_DEPTH in collars:
+            return FULL_DEPTH_OPS
+        return LONG_PLAN_OPS if self.long_programs else scoreboard.MAX_PLAN_OPS
 
 
 # =============================================================================
@@ -100,6 +131,7 @@ class Bench:
         self.faulty = set()
         self.load_mark = len(env.loads)
         self.invariants = scoreboard.Invariants()
+        self.profile = Profile(seed, soak)
 
     # -------------------------------------------------------------------------
     # Records and failures
@@ -353,11 +385,14 @@ class Bench:
     # -------------------------------------------------------------------------
     # Stimulus choices
     # -------------------------------------------------------------------------
-    def pick_collars(self, most, exclude=()):
-        pool = [cid for cid in range(self.nc) if cid != FULL_DEPTH and cid not in exclude]
+    def pick_collars(self, most, exclude=(), full_ok=True):
+        full = full_ok and self.profile.full_depth and self.profile.rng.random() < 0.5
+        pool = [cid for cid in range(self.nc) if (cid != FULL_DEPTH or full)
+                and cid not in exclude]
         return sorted(self.rng.sample(pool, self.rng.randint(1, min(most, len(pool)))))
 
     def pick_program(self, collars, noisy=None):
+        cap = self.profile.cap(collars)
         while True:
             if noisy is None and self.rng.random() < 0.45:
                 key, program = scoreboard.table_program(self.rng)
@@ -365,8 +400,9 @@ class Bench:
             else:
                 key = "random"
                 chance = noisy if noisy is not None else (0.1 if self.rng.random() < 0.15 else 0)
-                program = scoreboard.random_program(self.rng, chance)
-            if scoreboard.short_enough(program, [self.descs[cid] for cid in collars]):
+                program = scoreboard.random_program(self.rng, chance,
+                                                    most=self.profile.elements())
+            if scoreboard.short_enough(program, [self.descs[cid] for cid in collars], cap):
                 return key, program
 
     async def pick_budget(self, collars):
@@ -453,7 +489,8 @@ async def march_step(bench, opcode):
     env = bench.env
     rng = bench.rng
     name = "TEST" if opcode == OPC["TEST"] else "REPAIR"
-    collars = bench.pick_collars(8)
+    # the outcome search of a REPAIR on 16K words is too slow for the soak
+    collars = bench.pick_collars(8, full_ok=name == "TEST")
     if name == "REPAIR":
         await bench.settle_file(collars, clear=0.3)
     key, program = bench.pick_program(collars)
@@ -681,7 +718,11 @@ async def march_step(bench, opcode):
 async def diag_step(bench):
     env = bench.env
     rng = bench.rng
-    collars = bench.pick_collars(4)
+    if bench.profile.diag_all and bench.profile.rng.random() < 0.4:
+        collars = [cid for cid in range(env.nc)
+                   if cid != FULL_DEPTH or bench.profile.diag_full_depth]
+    else:
+        collars = bench.pick_collars(4)
     for cid in collars:
         if bench.loaded[cid].rows or bench.loaded[cid].cols:
             await bench.write_word(cid, RepairWord())
@@ -689,6 +730,9 @@ async def diag_step(bench):
     stop_n = rng.choice([0, 1, 2, rng.randint(3, 15), rng.randint(16, 96),
                          rng.randint(97, 255)])
     noisy = 0.3 if stop_n > 15 else None
+    if len(collars) > 4 or FULL_DEPTH in collars:
+        # fails from the faults alone keep the stops of long runs few
+        noisy = 0.0
     key, program = bench.pick_program(collars, noisy=noisy)
     budget = await bench.pick_budget(collars)
     faults = {}
@@ -1356,6 +1400,7 @@ async def random_run(dut, seed, steps, soak=False):
     await env.power_on(limit=60000)
     tap = await Tap(dut).start()
     bench = Bench(env, fuse, tap, seed, soak=soak)
+    bench.note("profile %s" % bench.profile.text())
     hmb_env.cover_event("reset_power_on")
     if written or stuck:
         bench.note("cleared a time-zero preload of records %s, stuck masks %s" % (
