@@ -86,7 +86,7 @@ class Profile:
         parts = [name for name in ("full_depth", "long_programs", "diag_all",
                                    "diag_full_depth")
                  if getattr(self, name)]
-        return ", ".join(parts) or "CI"
+        return ", ".join(parts) or "plain"
 
     def elements(self):
         return 16 if self.long_programs else 7
@@ -386,10 +386,13 @@ class Bench:
     # Stimulus choices
     # -------------------------------------------------------------------------
     def pick_collars(self, most, exclude=(), full_ok=True):
-        full = full_ok and self.profile.full_depth and self.profile.rng.random() < 0.5
+        full = full_ok and self.profile.full_depth and self.profile.rng.random() < 0.3
         pool = [cid for cid in range(self.nc) if (cid != FULL_DEPTH or full)
                 and cid not in exclude]
-        return sorted(self.rng.sample(pool, self.rng.randint(1, min(most, len(pool)))))
+        chosen = self.rng.sample(pool, self.rng.randint(1, min(most, len(pool))))
+        if full and FULL_DEPTH not in chosen:
+            chosen[self.profile.rng.randrange(len(chosen))] = FULL_DEPTH
+        return sorted(chosen)
 
     def pick_program(self, collars, noisy=None):
         cap = self.profile.cap(collars)
