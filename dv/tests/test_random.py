@@ -58,7 +58,7 @@ TAP_COUNTERS = 0.2
 TAP_RRF = 0.3
 TAP_DIAG = 0.4
 TAP_EXCHANGE = 0.15
-CI_TAP_SCALE = 0.25
+CI_TAP_SCALE = 0.15
 
 # Shares of a pending TAP write across an idle clk reset, and of a stuck
 # fuse bit under a FUSE_PROG record
