@@ -29,12 +29,12 @@ MAX_BRANCHES = 400
 # =============================================================================
 # Programs
 # =============================================================================
-def random_program(rng, noisy=0.0):
-    """Valid microcode that a fault-free memory passes, unless noisy flips
-    reads. The first element writes every address before reading it, and an
-    element whose background differs from the last write, or that starts a
-    loop body, opens with a write."""
-    count = rng.randint(2, 7)
+def random_program(rng, noisy=0.0, most=7):
+    """Valid microcode of 2 to most elements that a fault-free memory passes,
+    unless noisy flips reads. The first element writes every address before
+    reading it, and an element whose background differs from the last write,
+    or that starts a loop body, opens with a write."""
+    count = rng.randint(2, most)
     loop_at = rng.randrange(1, count) if count > 1 and rng.random() < 0.4 else None
     loop_to = rng.randint(0, loop_at) if loop_at is not None else None
     program = []
@@ -96,8 +96,8 @@ def notation(program):
     return "{" + "; ".join(parts) + "}"
 
 
-def short_enough(program, descs):
-    return all(op_count(program, desc) <= MAX_PLAN_OPS for desc in descs)
+def short_enough(program, descs, cap=MAX_PLAN_OPS):
+    return all(op_count(program, desc) <= cap for desc in descs)
 
 
 # =============================================================================
@@ -483,3 +483,78 @@ def reload_errors(descs, loads, rounds, untouched, label):
                 errors.append("%s: after reload %d collar %d holds %s, model %s" % (
                     label, number, cid, repair_text(held), repair_text(repair)))
     return errors[:8]
+
+
+# =============================================================================
+# Invariants
+# =============================================================================
+class Invariants:
+    """Counts of the checks behind the three invariants of a random run:
+    every fail at its address, no memory REPAIRED with a fault its repair
+    leaves uncovered, and every collar holding the file's image after every
+    load."""
+
+    def __init__(self):
+        self.fails = 0
+        self.repaired = 0
+        self.loads = 0
+        self.functional = 0
+        self.retests_after_abort = 0
+
+    def text(self):
+        return ("%d logged fails at their address, %d REPAIRED memories covered, "
+                "%d loads against the file, %d functional reads, %d retests after "
+                "ABORT" % (self.fails, self.repaired, self.loads, self.functional,
+                           self.retests_after_abort))
+
+
+def uncovered_errors(desc, faults, program, plan, repair, label, cid, held):
+    """A memory reported REPAIRED must pass the model's retest with the
+    repair that held names (the file word or the collar's image)."""
+    retest = filled_memory(desc, faults, "zero").run(program, repair, ops=plan)
+    if not retest:
+        return []
+    return ["%s: collar %d REPAIRED with %s %s, model retest fails: %s" % (
+        label, cid, held, repair_text(repair), fails_text(retest))]
+
+
+# =============================================================================
+# ABORT after new spares
+# =============================================================================
+def word_with(start, repair):
+    """start with the spares of repair that it does not hold, marked fresh."""
+    word = start.copy()
+    for slot, addr in repair.rows.items():
+        if not start.spares[slot].valid:
+            word.spares[slot] = Spare(valid=True, fresh=True, addr=addr)
+    for slot, addr in repair.cols.items():
+        if not start.spares[4 + slot].valid:
+            word.spares[4 + slot] = Spare(valid=True, fresh=True, addr=addr)
+    return word
+
+
+def aborted_repair_errors(env, cid, model, chunks, plan, loads, label):
+    """A REPAIR memory set NOT_TESTED by ABORT after its spares were dropped.
+
+    March k after the first ran with the repair that the k-th chain load of
+    the command gave the collar, so the spare indexes of its new lines are
+    read from the loads. Every march must match its repair, and the repairs
+    must be those of one model outcome, round by round."""
+    desc = env.descs[cid]
+    held = [model.start.repair(desc)] + [image_repair(desc, images[cid]) for images in loads]
+    if len(chunks) > len(held):
+        return ["%s: collar %d ran %d marches after %d chain loads" % (
+            label, cid, len(chunks), len(held) - 1)]
+    used = held[:len(chunks)]
+    errors = march_errors(env, cid, chunks, used, plan, True, label)
+    if errors or len(chunks) < 2:
+        return errors
+    word = word_with(model.start, used[-1])
+    for leaf in model.leaves:
+        if len(leaf.repairs) >= len(used) and \
+                model.repairs_for(leaf, word)[:len(used)] == used:
+            return []
+    if not model.complete:
+        return []
+    return ["%s: collar %d retested with %s after ABORT, no model outcome has them" % (
+        label, cid, ", ".join(repair_text(repair) for repair in used))]

@@ -15,6 +15,8 @@ import diag_env
 import fuse_env
 import hmb_env
 import scoreboard
+import random_env
+from random_env import FuncTraffic, Routed, run_diag_routed
 from fuse_env import FuseEnv, check_port_remap, expected_repair
 from scoreboard import prefix_errors
 from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
@@ -24,8 +26,9 @@ from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
 from hmb_model import fuse as fuse_model
 from hmb_model.diag import (check_stops, compare_log, diag_memories,
                             predict_logs)
-from hmb_model.fuse import RepairWord, Spare
+from hmb_model.fuse import RepairWord, Spare, chain_image, image_repair
 from hmb_model.memory import Repair
+import tap_env
 from tap_env import Tap
 
 WATCHDOG_US = 40000
@@ -35,13 +38,63 @@ SOAK_STEPS = 14
 FULL_DEPTH = 7
 IRQ_DONE = 1
 
+# Plan caps of the soak profiles, in OPs per memory
+LONG_PLAN_OPS = 20000
+FULL_DEPTH_OPS = 100000
+
 STEP_WEIGHTS = [("TEST", 5), ("REPAIR", 6), ("DIAG", 4), ("LOAD", 2), ("FUSE_PROG", 2),
                 ("FUSE_SENSE", 1), ("RESET", 2), ("IDLE_COMMANDS", 1)]
 REFUSED_OPCODES = [0, 7, 9, 10, 11, 12, 13, 14, 15]
 
+# Share of commands with functional traffic on the other collars
+TRAFFIC_SHARE = 0.4
+
+# Shares of steps with TAP traffic in soak seeds: a microcode load, counter
+# reads, RRF writes, a DIAG with its resumes and dump, and an APB and TAP
+# exchange. A TAP access takes about 1,200 clk cycles, so the CI seeds draw
+# them at CI_TAP_SCALE of these shares.
+TAP_MICROCODE = 0.25
+TAP_COUNTERS = 0.2
+TAP_RRF = 0.3
+TAP_DIAG = 0.4
+TAP_EXCHANGE = 0.15
+CI_TAP_SCALE = 0.15
+
+# Shares of a pending TAP write across an idle clk reset, and of a stuck
+# fuse bit under a FUSE_PROG record
+PENDING_RESET = 0.5
+STUCK_FUSE = 0.3
+
 
 class CheckFailed(Exception):
     pass
+
+
+class Profile:
+    """Stimulus that only soak seeds draw, so that the CI seeds stay short:
+    the 16K-word collar, programs of up to 16 elements on longer plans, and
+    DIAG of every memory."""
+
+    def __init__(self, seed, soak):
+        self.full_depth = soak and seed % 8 == 1
+        self.long_programs = soak and seed % 2 == 0
+        self.diag_all = soak and seed % 4 == 2
+        self.diag_full_depth = soak and seed % 8 == 2
+        self.rng = random.Random("random-wide-%d" % seed)
+
+    def text(self):
+        parts = [name for name in ("full_depth", "long_programs", "diag_all",
+                                   "diag_full_depth")
+                 if getattr(self, name)]
+        return ", ".join(parts) or "plain"
+
+    def elements(self):
+        return 16 if self.long_programs else 7
+
+    def cap(self, collars):
+        if FULL_DEPTH in collars:
+            return FULL_DEPTH_OPS
+        return LONG_PLAN_OPS if self.long_programs else scoreboard.MAX_PLAN_OPS
 
 
 # =============================================================================
@@ -51,7 +104,7 @@ class Bench:
     """Model state beside the design: repair register file, collar repairs,
     fuse array, and a record of the stimulus for a short failing case."""
 
-    def __init__(self, env, fuse, tap, seed):
+    def __init__(self, env, fuse, tap, seed, soak=False):
         self.env = env
         self.fuse = fuse
         self.tap = tap
@@ -60,6 +113,11 @@ class Bench:
         # Stimulus added later draws from its own generator, so that a seed
         # keeps its earlier sequence wherever the addition does not act.
         self.extra = random.Random("random-extra-%d" % seed)
+        self.traffic_rng = random.Random("random-traffic-%d" % seed)
+        self.tap_rng = random.Random("random-tap-%d" % seed)
+        self.tap_scale = 1.0 if soak else CI_TAP_SCALE
+        self.fuse_rng = random.Random("random-fuse-%d" % seed)
+        self.stuck = {}
         self.descs = env.descs
         self.nc = env.nc
         self.rrf = {cid: RepairWord() for cid in range(self.nc)}
@@ -70,6 +128,10 @@ class Bench:
         self.story = []
         self.errors = []
         self.error_bits = 0
+        self.faulty = set()
+        self.load_mark = len(env.loads)
+        self.invariants = scoreboard.Invariants()
+        self.profile = Profile(seed, soak)
 
     # -------------------------------------------------------------------------
     # Records and failures
@@ -145,10 +207,74 @@ class Bench:
         if expect_done and not (await env.read(REG["IRQ"])) & IRQ_DONE:
             errors.append("%s: IRQ.DONE not set" % label)
         errors += await hmb_env.image_errors(env, self.rrf, "%s: " % label)
+        errors += self.load_errors(label)
         self.fail(errors)
         await env.write(REG["ERROR"], 0x1F)
         await env.write(REG["IRQ"], IRQ_DONE)
         self.error_bits = 0
+
+    def load_errors(self, label):
+        """The images of the last chain load since the previous check against
+        the file model; loads inside a REPAIR are checked by its rounds."""
+        loads = self.env.loads_since(self.load_mark)
+        self.load_mark = len(self.env.loads)
+        if not loads:
+            return []
+        self.invariants.loads += 1
+        errors = []
+        for cid, desc in enumerate(self.descs):
+            want = chain_image(desc, self.rrf[cid])
+            if loads[-1][cid] != want:
+                errors.append("%s: collar %d held %s after the last load, model %s" % (
+                    label, cid, hmb_env.image_text(desc, loads[-1][cid]),
+                    hmb_env.image_text(desc, want)))
+        return errors[:6]
+
+    # -------------------------------------------------------------------------
+    # Functional traffic
+    # -------------------------------------------------------------------------
+    def traffic(self, tested, stable=None):
+        """Functional accesses beside a command, drawn with TRAFFIC_SHARE, on
+        collars without faults whose repair the command keeps (stable)."""
+        rng = self.traffic_rng
+        if rng.random() >= TRAFFIC_SHARE:
+            return None
+        idle = [cid for cid in range(self.nc) if cid not in tested and cid not in self.faulty
+                and (stable is None or cid in stable)]
+        repairs = {cid: self.loaded[cid] for cid in range(self.nc)}
+        gap = rng.choice([(1, 8), (4, 40), (20, 200)])
+        return FuncTraffic(self.env, idle, tested, repairs, random.Random(rng.random()),
+                           gap=gap).start()
+
+    async def watched_traffic(self, stable):
+        """Traffic beside a command that tests no memory, with the port
+        monitor on for it."""
+        traffic = self.traffic([], stable)
+        if traffic is not None:
+            self.env.clear_ops()
+            self.env.monitor_on = True
+        return traffic
+
+    async def unwatch_traffic(self, traffic, label):
+        if traffic is not None:
+            await self.end_traffic(traffic, label)
+            self.env.monitor_on = False
+            self.env.clear_ops()
+
+    async def end_traffic(self, traffic, label, ops=None):
+        """Stop the traffic and take its accesses out of the port record."""
+        if traffic is None:
+            return
+        await traffic.stop()
+        if ops is not None:
+            saved = self.env.ops
+            self.env.ops = ops
+        errors = traffic.strip()
+        if ops is not None:
+            self.env.ops = saved
+        self.note("  functional traffic: %s" % traffic.summary())
+        self.invariants.functional += traffic.reads_checked
+        self.fail(["%s: %s" % (label, line) for line in errors])
 
     async def remap_checks(self, collars, label):
         errors = []
@@ -187,13 +313,40 @@ class Bench:
                                               addr=self.rng.randrange(desc.width))
         return word
 
-    async def write_word(self, cid, word):
-        await self.env.rrf_write(cid, word.fields, word.flags)
+    async def write_word(self, cid, word, tap=False):
+        if tap:
+            await self.tap_rrf_write(cid, word)
+        else:
+            await self.env.rrf_write(cid, word.fields, word.flags)
         self.rrf[cid] = word.copy()
+
+    async def tap_rrf_write(self, cid, word):
+        """RRF_CMD write with every register written over the TAP."""
+        fields = word.fields
+        writes = [(REG["RRF_DATA"] + 4 * index, fields[2 * index] | fields[2 * index + 1] << 16)
+                  for index in range(4)]
+        writes += [(REG["RRF_FLAGS"], word.flags), (REG["RRF_ADDR"], cid), (REG["RRF_CMD"], 2)]
+        await random_env.tap_write_run(self.tap, writes)
+        for _ in range(200):
+            if (await self.env.status()) & hmb_env.ST_RRF_READY:
+                return
+        self.fail(["RRF_READY stays low after an RRF_CMD write over the TAP"])
+
+    def over_tap(self, share):
+        """Draws a step's TAP traffic."""
+        return self.tap is not None and self.tap_rng.random() < share * self.tap_scale
+
+    def port(self, share, read_budget=0, cmd_share=0.0):
+        """Register access with a share of the writes over the TAP."""
+        return Routed(self.env, self.tap, self.tap_rng, write_share=share,
+                      read_budget=read_budget, cmd_share=cmd_share)
 
     async def load(self, label, tap=False, abort_at=None):
         """LOAD of every chain; ABORT has no effect on it."""
         fuse_mark = self.fuse.mark()
+        stable = [cid for cid in range(self.nc)
+                  if expected_repair(self.descs[cid], self.rrf[cid]) == self.loaded[cid]]
+        traffic = await self.watched_traffic(stable)
         await self.command(OPC["LOAD"], tap=tap)
         if abort_at is not None:
             await ClockCycles(self.env.dut.clk, abort_at)
@@ -202,6 +355,7 @@ class Bench:
             if busy:
                 hmb_env.cover_event("abort_load")
         await self.env.wait_idle(poll=8)
+        await self.unwatch_traffic(traffic, label)
         if not self.fuse.done_falls_since(fuse_mark):
             self.fail(["%s: LOAD did not drop repair_done" % label])
         for cid in range(self.nc):
@@ -231,11 +385,17 @@ class Bench:
     # -------------------------------------------------------------------------
     # Stimulus choices
     # -------------------------------------------------------------------------
-    def pick_collars(self, most, exclude=()):
-        pool = [cid for cid in range(self.nc) if cid != FULL_DEPTH and cid not in exclude]
-        return sorted(self.rng.sample(pool, self.rng.randint(1, min(most, len(pool)))))
+    def pick_collars(self, most, exclude=(), full_ok=True):
+        full = full_ok and self.profile.full_depth and self.profile.rng.random() < 0.3
+        pool = [cid for cid in range(self.nc) if (cid != FULL_DEPTH or full)
+                and cid not in exclude]
+        chosen = self.rng.sample(pool, self.rng.randint(1, min(most, len(pool))))
+        if full and FULL_DEPTH not in chosen:
+            chosen[self.profile.rng.randrange(len(chosen))] = FULL_DEPTH
+        return sorted(chosen)
 
     def pick_program(self, collars, noisy=None):
+        cap = self.profile.cap(collars)
         while True:
             if noisy is None and self.rng.random() < 0.45:
                 key, program = scoreboard.table_program(self.rng)
@@ -243,8 +403,9 @@ class Bench:
             else:
                 key = "random"
                 chance = noisy if noisy is not None else (0.1 if self.rng.random() < 0.15 else 0)
-                program = scoreboard.random_program(self.rng, chance)
-            if scoreboard.short_enough(program, [self.descs[cid] for cid in collars]):
+                program = scoreboard.random_program(self.rng, chance,
+                                                    most=self.profile.elements())
+            if scoreboard.short_enough(program, [self.descs[cid] for cid in collars], cap):
                 return key, program
 
     async def pick_budget(self, collars):
@@ -260,6 +421,7 @@ class Bench:
 
     async def load_faults(self, faults):
         await self.env.clear_faults()
+        self.faulty = {cid for cid, items in faults.items() if items}
         for cid, items in sorted(faults.items()):
             if items:
                 await self.env.load_faults(cid, items)
@@ -330,7 +492,8 @@ async def march_step(bench, opcode):
     env = bench.env
     rng = bench.rng
     name = "TEST" if opcode == OPC["TEST"] else "REPAIR"
-    collars = bench.pick_collars(8)
+    # the outcome search of a REPAIR on 16K words is too slow for the soak
+    collars = bench.pick_collars(8, full_ok=name == "TEST")
     if name == "REPAIR":
         await bench.settle_file(collars, clear=0.3)
     key, program = bench.pick_program(collars)
@@ -360,7 +523,12 @@ async def march_step(bench, opcode):
         faults[cid] = items
         models[cid] = model
     await bench.load_faults(faults)
-    await env.load_program(program)
+    if bench.over_tap(TAP_MICROCODE):
+        port = bench.port(0.5)
+        await port.load_program(program)
+        bench.note("  microcode with %d of its writes over the TAP" % len(port.routed))
+    else:
+        await env.load_program(program)
     bench.note("%s collars %s budget %d ABORT_STOP %d program %s %s faults %s" % (
         name, collars, budget, abort_stop, key, scoreboard.notation(program),
         bench.faults_text(faults)))
@@ -377,12 +545,14 @@ async def march_step(bench, opcode):
     fuse_mark = bench.fuse.mark()
     load_mark = len(env.loads)
     await bench.command(opcode, tap=tap)
+    traffic = bench.traffic(collars)
     waited = await bench.disturb(duration, allow_real=duration > 300)
     action = rng.choices(["none", "abort", "reset"], [7, 2, 1])[0]
     if action != "none":
         delay = rng.randint(1, max(2, int(duration * (2.5 if name == "REPAIR" else 1.1))))
         await ClockCycles(env.dut.clk, max(1, delay - waited))
         if action == "reset":
+            await bench.end_traffic(traffic, "%s before the reset" % name)
             env.monitor_on = False
             bench.note("  reset %d cycles after the command" % delay)
             hmb_env.cover_event("reset_march")
@@ -402,6 +572,7 @@ async def march_step(bench, opcode):
     else:
         aborted = False
     await env.wait_idle(poll=8)
+    await bench.end_traffic(traffic, name)
     env.monitor_on = False
     if len(run) < len(collars):
         hmb_env.cover_event("weight_skip")
@@ -436,6 +607,8 @@ async def march_step(bench, opcode):
         chunks = scoreboard.split_marches(ops, len(plan))
         for chunk in chunks:
             marches.append((cid, chunk[0].cycle, chunk[-1].cycle))
+        if traffic is not None:
+            errors += ["%s: %s" % (label, line) for line in traffic.inside_marches(cid, chunks)]
         if name == "TEST":
             fails = scoreboard.filled_memory(desc, faults[cid], "zero").run(
                 program, bench.loaded[cid], ops=plan)
@@ -462,25 +635,19 @@ async def march_step(bench, opcode):
             if word != bench.rrf[cid]:
                 errors.append("%s: collar %d NOT_TESTED after ABORT with word %s, before %s" % (
                     label, cid, scoreboard.word_text(word), scoreboard.word_text(bench.rrf[cid])))
-            # the retest repairs are unknown once the spares are dropped,
-            # so any leaf whose marches the port shows will do
-            for leaf in model.leaves:
-                if not scoreboard.march_errors(env, cid, chunks, leaf.repairs, plan, True,
-                                               label):
-                    break
-            else:
-                if len(chunks) > 1 and not model.spare_faults:
-                    chunks = chunks[:1]
-                errors += scoreboard.march_errors(env, cid, chunks, model.leaves[0].repairs,
-                                                  plan, True, label)
+            # the dropped spares' indexes come from the chain loads
+            errors += scoreboard.aborted_repair_errors(env, cid, model, chunks, plan,
+                                                       env.loads_since(load_mark), label)
+            bench.invariants.retests_after_abort += max(0, len(chunks) - 1)
             continue
         leaves = model.matching(status_name, word)
         if got == REPAIRED:
-            retest = scoreboard.filled_memory(desc, faults[cid], "zero").run(
-                program, word.repair(desc), ops=plan)
-            if retest:
-                errors.append("%s: collar %d REPAIRED with %s, model retest fails: %s" % (
-                    label, cid, scoreboard.word_text(word), scoreboard.fails_text(retest)))
+            bench.invariants.repaired += 1
+            errors += scoreboard.uncovered_errors(desc, faults[cid], program, plan,
+                                                  word.repair(desc), label, cid, "file word")
+            held = image_repair(desc, env.collar_images()[cid])
+            errors += scoreboard.uncovered_errors(desc, faults[cid], program, plan, held,
+                                                  label, cid, "collar image")
             added = [slot for slot in range(8) if word.spares[slot].valid and
                      not bench.rrf[cid].spares[slot].valid]
             hmb_env.cover_repair(len([s for s in added if s < 4]),
@@ -514,8 +681,9 @@ async def march_step(bench, opcode):
     # counters, order and budget
     counts = [sum(1 for cid in collars if states[cid] == code)
               for code in (PASS, FAIL, REPAIRED, IRREPARABLE)]
-    got_counts = [await env.read(REG[reg]) for reg in ("CNT_PASS", "CNT_FAIL", "CNT_REPAIR",
-                                                       "CNT_IRREP")]
+    reader = bench.port(0, read_budget=2) if bench.over_tap(TAP_COUNTERS) else env
+    got_counts = [await reader.read(REG[reg]) for reg in ("CNT_PASS", "CNT_FAIL", "CNT_REPAIR",
+                                                          "CNT_IRREP")]
     if counts != got_counts:
         errors.append("%s: counters %s, statuses give %s" % (label, got_counts, counts))
     errors += ["%s: %s" % (label, line) for line in scoreboard.order_errors(
@@ -553,7 +721,11 @@ async def march_step(bench, opcode):
 async def diag_step(bench):
     env = bench.env
     rng = bench.rng
-    collars = bench.pick_collars(4)
+    if bench.profile.diag_all and bench.profile.rng.random() < 0.4:
+        collars = [cid for cid in range(env.nc)
+                   if cid != FULL_DEPTH or bench.profile.diag_full_depth]
+    else:
+        collars = bench.pick_collars(4)
     for cid in collars:
         if bench.loaded[cid].rows or bench.loaded[cid].cols:
             await bench.write_word(cid, RepairWord())
@@ -561,6 +733,9 @@ async def diag_step(bench):
     stop_n = rng.choice([0, 1, 2, rng.randint(3, 15), rng.randint(16, 96),
                          rng.randint(97, 255)])
     noisy = 0.3 if stop_n > 15 else None
+    if len(collars) > 4 or FULL_DEPTH in collars:
+        # fails from the faults alone keep the stops of long runs few
+        noisy = 0.0
     key, program = bench.pick_program(collars, noisy=noisy)
     budget = await bench.pick_budget(collars)
     faults = {}
@@ -585,6 +760,7 @@ async def diag_step(bench):
     await env.write(REG["CTRL"], 0)
 
     was_reset = False
+    traffic = None
 
     async def on_stop(env, outcome, stop):
         nonlocal was_reset
@@ -592,6 +768,7 @@ async def diag_step(bench):
             diag_env.cover_diag_event("abort_while_stopped")
             return "abort"
         if reset_at == "stop" and bench.extra.random() < 0.5:
+            await bench.end_traffic(traffic, "DIAG before the reset")
             env.monitor_on = False
             bench.note("  reset at stop %d" % (len(outcome.stops) - 1))
             await reset_and_check(bench, "reset during DIAG")
@@ -603,11 +780,13 @@ async def diag_step(bench):
         return "resume"
 
     async def after_start(env, outcome):
-        nonlocal was_reset
+        nonlocal was_reset, traffic
+        traffic = bench.traffic(collars)
         total = sum(len(run.plan) for run in runs) or 1
         if reset_at == "running":
             delay = bench.extra.randint(1, total)
             await ClockCycles(env.dut.clk, delay)
+            await bench.end_traffic(traffic, "DIAG before the reset")
             env.monitor_on = False
             bench.note("  reset %d cycles after the command" % delay)
             await reset_and_check(bench, "reset during DIAG")
@@ -621,17 +800,30 @@ async def diag_step(bench):
             outcome.aborted = True
             diag_env.cover_diag_event("abort_while_running")
 
-    outcome = await diag_env.run_diag(env, collars, program, stop_n, on_stop=on_stop,
-                                      after_start=after_start)
+    async def before_end():
+        if traffic is not None:
+            await traffic.stop()
+
+    if bench.over_tap(TAP_DIAG):
+        port = bench.port(0.3, read_budget=2, cmd_share=0.6)
+    else:
+        port = Routed(env, None, bench.extra)
+    outcome = await run_diag_routed(port, collars, program, stop_n, on_stop=on_stop,
+                                    after_start=after_start, before_end=before_end)
+    if port.routed:
+        bench.note("  over the TAP: %s" % ", ".join(port.routed[:12]))
     if was_reset:
         values = [await env.read(diag_env.FLOG[reg]) for reg in ("CTRL", "STATUS", "PTR")]
         bench.fail(["reset during DIAG: FLOG_CTRL, FLOG_STATUS and FLOG_PTR %s after it" % [
             "%#x" % value for value in values]] if any(values) else [])
         return
+    await bench.end_traffic(traffic, "DIAG", ops=outcome.ops)
     if outcome.aborted:
         errors = await diag_abort_errors(env, runs, skipped, stop_n, outcome)
     else:
         errors = await diag_env.check_diag(env, runs, skipped, stop_n, outcome)
+        bench.invariants.fails += sum(len(stop.image.entries) for stop in outcome.stops) + \
+            len(outcome.final.entries)
     bench.fail(["DIAG: %s" % line for line in errors])
     await bench.file_checks(collars, "DIAG")
     await bench.end_checks("DIAG")
@@ -697,8 +889,11 @@ async def load_step(bench):
     env = bench.env
     rng = bench.rng
     collars = bench.sample(rng.randint(1, 3))
-    for cid in collars:
-        await bench.write_word(cid, bench.random_word(env.descs[cid]))
+    tap_rrf = bench.over_tap(TAP_RRF)
+    for number, cid in enumerate(collars):
+        await bench.write_word(cid, bench.random_word(env.descs[cid]), tap=tap_rrf and not number)
+    if tap_rrf:
+        bench.note("RRF write of collar %d over the TAP" % collars[0])
     await bench.file_checks(collars, "RRF writes")
     tap = bench.use_tap()
     abort_at = rng.randint(1, 200) if rng.random() < 0.3 else None
@@ -717,7 +912,17 @@ async def fuse_prog_step(bench):
     nxt, _ = await fuse.status()
     if nxt != bench.next:
         bench.fail(["FUSE_STATUS.NEXT %d, model %d" % (nxt, bench.next)])
-    full = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records)
+    full = fuse_model.program(before, bench.array, nxt, env.descs, stuck=bench.stuck,
+                              records=fuse.records)
+    if full.written and bench.fuse_rng.random() < STUCK_FUSE:
+        index, intended = bench.fuse_rng.choice(full.written)
+        ones = [bit for bit in range(32) if intended >> bit & 1]
+        mask = sum(1 << bit for bit in bench.fuse_rng.sample(ones, bench.fuse_rng.randint(1, 2)))
+        await fuse.preload({index: mask}, stuck=True)
+        bench.stuck[index] = mask
+        bench.note("stuck-at-0 fuse bits %#x in record %d" % (mask, index))
+        full = fuse_model.program(before, bench.array, nxt, env.descs, stuck=bench.stuck,
+                                  records=fuse.records)
     abort = rng.random() < 0.3 and len(full.written) > 0
     bench.note("FUSE_PROG with %d records to write at %d%s" % (
         len(full.written), nxt, " and ABORT" if abort else ""))
@@ -725,6 +930,7 @@ async def fuse_prog_step(bench):
     if tap:
         bench.note("  FUSE_PROG over the TAP")
     mark = fuse.mark()
+    traffic = await bench.watched_traffic(range(env.nc))
     await bench.command(OPC["FUSE_PROG"], tap=tap)
     if abort:
         await ClockCycles(env.dut.clk, rng.randint(1, 40 * 16 * max(1, len(full.written))))
@@ -733,10 +939,11 @@ async def fuse_prog_step(bench):
         if busy:
             fuse_env.cover_event("abort_prog")
     await env.wait_idle(poll=8)
+    await bench.unwatch_traffic(traffic, "FUSE_PROG")
     pulses = fuse.pulses_since(mark)
     records = sorted({pulse.index for pulse in pulses})
-    result = fuse_model.program(before, bench.array, nxt, env.descs, records=fuse.records,
-                                abort_after=len(records))
+    result = fuse_model.program(before, bench.array, nxt, env.descs, stuck=bench.stuck,
+                                records=fuse.records, abort_after=len(records))
     errors = fuse_env.program_errors(result, pulses, fuse.senses_since(mark))
     got_array = await fuse.array()
     want_array = {k: v for k, v in result.array.items() if v}
@@ -775,6 +982,9 @@ async def fuse_sense_step(bench):
     if tap:
         bench.note("  FUSE_SENSE over the TAP")
     mark = fuse.mark()
+    stable = [cid for cid in range(env.nc)
+              if expected_repair(env.descs[cid], model.words[cid]) == bench.loaded[cid]]
+    traffic = await bench.watched_traffic(stable)
     await bench.command(OPC["FUSE_SENSE"], tap=tap)
     if abort:
         await ClockCycles(env.dut.clk, bench.rng.randint(1, 3 * max(1, model.next)))
@@ -783,6 +993,7 @@ async def fuse_sense_step(bench):
         if busy:
             fuse_env.cover_event("abort_sense")
     await env.wait_idle(poll=8)
+    await bench.unwatch_traffic(traffic, "FUSE_SENSE")
     if not fuse.done_falls_since(mark):
         bench.fail(["FUSE_SENSE did not reload the chains"])
     bench.rrf = {cid: word.copy() for cid, word in model.words.items()}
@@ -873,13 +1084,20 @@ async def reset_step(bench):
     if kind == "FUSE_PROG":
         nxt, _ = await bench.fuse.status()
         intended = dict(fuse_model.program(bench.rrf, bench.array, nxt, env.descs,
+                                           stuck=bench.stuck,
                                            records=bench.fuse.records).written)
     if kind != "idle":
         await bench.command(OPC[kind])
-    await ClockCycles(env.dut.clk, delay)
+    pending = None
+    if kind == "idle" and bench.over_tap(PENDING_RESET):
+        pending = await pending_tap_write(bench)
+    else:
+        await ClockCycles(env.dut.clk, delay)
     if kind == "LOAD" and (await env.status()) & ST_BUSY:
         hmb_env.cover_event("reset_load")
     await reset_and_check(bench, "reset during %s" % kind, intended=intended)
+    if pending is not None:
+        await pending_tap_checks(bench, *pending)
 
 
 async def idle_commands_step(bench):
@@ -969,6 +1187,172 @@ async def command_sweep(bench):
 
 
 # =============================================================================
+# APB and TAP at once
+# =============================================================================
+# Registers that both ports write in an exchange, with their stored bits
+EXCHANGE_REGISTERS = [
+    ("BUDGET", REG["BUDGET"], 0xFFF),
+    ("CTRL", REG["CTRL"], 0x3),
+    ("RRF_ADDR", REG["RRF_ADDR"], 0xFF),
+    ("RRF_DATA1", REG["RRF_DATA"] + 4, 0xFFFFFFFF),
+    ("UC_OPS5", REG["UC_OPS"] + 8 * 5, 0xFFFFFFFF),
+    ("FLOG_PTR", diag_env.FLOG["PTR"], 0x7F),
+]
+
+# clk cycles after the TAP scan enters Exit1-DR. Update-DR acts 1.5 tck
+# periods (15 cycles) after it, so an APB write that completes by then is
+# served first. The request crosses in two synchronizer flops and is served
+# within a few cycles, so an APB write that starts 40 cycles after Exit1-DR
+# is served last. In between either order is allowed.
+APB_FIRST_BY = 8
+TAP_FIRST_FROM = 40
+
+
+async def exchange_step(bench):
+    """APB and TAP writes to one register or to CMD close together, or a
+    trst_n pulse after a TAP write."""
+    rng = bench.tap_rng
+    kind = rng.choices(["register", "command", "trst"], [5, 2, 2])[0]
+    if kind == "register":
+        await register_exchange(bench)
+    elif kind == "command":
+        await command_exchange(bench)
+    else:
+        await trst_exchange(bench)
+
+
+async def register_exchange(bench):
+    env = bench.env
+    tap = bench.tap
+    rng = bench.tap_rng
+    name, addr, bits = rng.choice(EXCHANGE_REGISTERS)
+    tap_value = rng.getrandbits(32) & bits
+    apb_value = rng.getrandbits(32) & bits
+    offset = rng.randint(0, 50)
+    task = await random_env.tap_write_at(tap, env, addr, tap_value, offset)
+    _, error, _, _ = await hmb_env.pin_transfer(env, addr, True, apb_value)
+    await task
+    capture = await random_env.tap_result(tap)
+    final = await env.read(addr)
+    if offset <= APB_FIRST_BY:
+        allowed = {tap_value}
+    elif offset >= TAP_FIRST_FROM:
+        allowed = {apb_value}
+    else:
+        allowed = {tap_value, apb_value}
+    bench.note("%s written over the TAP (%#x) and APB (%#x) %d cycles after Exit1-DR: %#x" % (
+        name, tap_value, apb_value, offset, final))
+    errors = []
+    if error or capture.error or capture.data:
+        errors.append("%s exchange: PSLVERR %d, TAP %r" % (name, error, capture))
+    if final not in allowed:
+        errors.append("%s exchange at offset %d: %#x, expected %s" % (
+            name, offset, final, " or ".join("%#x" % value for value in sorted(allowed))))
+    bench.fail(errors)
+    if name == "BUDGET":
+        bench.budget = final
+    elif name == "CTRL":
+        await env.write(REG["CTRL"], 0)
+
+
+async def command_exchange(bench):
+    """LOAD written on both ports close together: exactly one runs and the
+    other is refused with ERROR.CMD (4.1 and 5.1)."""
+    env = bench.env
+    rng = bench.tap_rng
+    offset = rng.randint(0, 40)
+    mark = bench.fuse.mark()
+    bench.note("LOAD over the TAP and APB %d cycles after Exit1-DR" % offset)
+    task = await random_env.tap_write_at(bench.tap, env, REG["CMD"], OPC["LOAD"], offset)
+    hmb_env.cover_command(OPC["LOAD"], False)
+    _, error, _, _ = await hmb_env.pin_transfer(env, REG["CMD"], True, OPC["LOAD"])
+    await task
+    capture = await random_env.tap_result(bench.tap)
+    await env.wait_idle(poll=8)
+    falls = len(bench.fuse.done_falls_since(mark))
+    errors = []
+    if error or capture.error:
+        errors.append("LOAD exchange: PSLVERR %d, TAP %r" % (error, capture))
+    if falls != 1:
+        errors.append("LOAD exchange: %d chain loads, expected one" % falls)
+    bench.fail(errors)
+    bench.error_bits |= ERR_CMD
+    for cid in range(bench.nc):
+        bench.loaded[cid] = expected_repair(bench.descs[cid], bench.rrf[cid])
+    await bench.end_checks("LOAD exchange")
+
+
+async def trst_exchange(bench):
+    """trst_n with a TAP write pending: the scan stops in Run-Test/Idle one
+    tck edge after Update-DR, so the TAP cannot see the acknowledge fall.
+    The result is cleared, and the clk side finishes the write once it has
+    taken the request, which it has 20 clk cycles after the scan."""
+    env = bench.env
+    tap = bench.tap
+    rng = bench.tap_rng
+    name, addr, bits = rng.choice(EXCHANGE_REGISTERS)
+    before = await env.read(addr)
+    value = rng.getrandbits(32) & bits
+    await tap.ir(tap_env.IR_REG_ACCESS)
+    word = tap_env.reg_word(addr, value, write=True, start=True)
+    await tap.scan_bits([word >> bit & 1 for bit in range(tap_env.REG_DR_W)])
+    wait = rng.randint(0, 40)
+    await ClockCycles(env.dut.clk, wait)
+    await tap.trst()
+    capture = await tap.scan_reg()
+    await ClockCycles(env.dut.clk, 20)
+    final = await env.read(addr)
+    bench.note("trst_n %d cycles after a TAP write of %s (%#x, before %#x): %#x" % (
+        wait, name, value, before, final))
+    allowed = {value} if wait >= 20 else {before, value}
+    errors = []
+    if capture.raw != 1 << 32:
+        errors.append("trst_n with a TAP write of %s pending: %r, expected READY alone" % (
+            name, capture))
+    if final not in allowed:
+        errors.append("trst_n %d cycles after a TAP write of %s: %#x, expected %s" % (
+            wait, name, final, " or ".join("%#x" % item for item in sorted(allowed))))
+    check = await tap.read(addr)
+    if check != final:
+        errors.append("TAP read of %s after trst_n: %#x, APB %#x" % (name, check, final))
+    bench.fail(errors)
+    if name == "BUDGET":
+        bench.budget = final
+    elif name == "CTRL":
+        await env.write(REG["CTRL"], 0)
+
+
+async def pending_tap_write(bench):
+    """Start a TAP write of BUDGET or CTRL and return when its request has
+    risen, so that rst_n falls with the access pending or just served."""
+    env = bench.env
+    rng = bench.tap_rng
+    name = rng.choice(["BUDGET", "CTRL"])
+    value = rng.randint(1, 0xFFE) if name == "BUDGET" else rng.randint(1, 3)
+    offset = rng.randint(16, 80)
+    bench.note("  TAP write of %s (%#x) pending, rst_n %d cycles after Exit1-DR" % (
+        name, value, offset))
+    task = await random_env.tap_write_at(bench.tap, env, REG[name], value, offset)
+    return name, task
+
+
+async def pending_tap_checks(bench, name, task):
+    """The write pending over the reset completes with READY, with ERROR when
+    it was still pending, and it is never served after the reset."""
+    env = bench.env
+    await task
+    capture = await random_env.tap_result(bench.tap)
+    errors = []
+    if not capture.ready or capture.data or capture.upper:
+        errors.append("TAP write of %s pending over rst_n: %r" % (name, capture))
+    value = await env.read(REG[name])
+    if value != (0xFFF if name == "BUDGET" else 0):
+        errors.append("TAP write of %s pending over rst_n: %#x after the reset" % (name, value))
+    bench.note("  pending TAP write completed with ERROR %d" % capture.error)
+    bench.fail(errors)
+
+
+# =============================================================================
 # Sequence
 # =============================================================================
 def start_array(rng, descs, bad):
@@ -1005,7 +1389,7 @@ async def clear_time_zero_preload(env, fuse):
     return sorted(written), sorted(stuck)
 
 
-async def random_run(dut, seed, steps):
+async def random_run(dut, seed, steps, soak=False):
     env = Env(dut)
     dut.efuse_preload_stuck.value = 0
     dut.efuse_peek_addr.value = 0
@@ -1018,7 +1402,8 @@ async def random_run(dut, seed, steps):
     written, stuck = await clear_time_zero_preload(env, fuse)
     await env.power_on(limit=60000)
     tap = await Tap(dut).start()
-    bench = Bench(env, fuse, tap, seed)
+    bench = Bench(env, fuse, tap, seed, soak=soak)
+    bench.note("profile %s" % bench.profile.text())
     hmb_env.cover_event("reset_power_on")
     if written or stuck:
         bench.note("cleared a time-zero preload of records %s, stuck masks %s" % (
@@ -1036,6 +1421,8 @@ async def random_run(dut, seed, steps):
         kinds, weights = zip(*STEP_WEIGHTS)
         for number in range(steps):
             kind = bench.rng.choices(kinds, weights)[0]
+            if bench.over_tap(TAP_EXCHANGE):
+                await exchange_step(bench)
             if kind in ("TEST", "REPAIR"):
                 await march_step(bench, OPC[kind])
             elif kind == "DIAG":
@@ -1056,6 +1443,7 @@ async def random_run(dut, seed, steps):
         raise AssertionError(bench.report()) from None
     finally:
         env.log.info("seed %d: %d steps run", seed, len(bench.story))
+        env.log.info("seed %d: %s", seed, bench.invariants.text())
         hmb_env.export_coverage(bench_name(seed))
 
 
@@ -1083,7 +1471,7 @@ async def soak(dut):
     """Random command sequence on the seed given by HMB_RANDOM_SEED."""
     seed = int(os.environ.get("HMB_RANDOM_SEED", "0"))
     assert seed, "HMB_RANDOM_SEED not set"
-    await random_run(dut, seed, SOAK_STEPS)
+    await random_run(dut, seed, SOAK_STEPS, soak=True)
 
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
