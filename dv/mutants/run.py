@@ -378,6 +378,8 @@ def main():
     parser.add_argument("--prove", action="store_true",
                         help="only the equivalence proofs of the rows, no tests")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
+    parser.add_argument("--where", action="store_true",
+                        help="only print the present line of each row and how it was found")
     args = parser.parse_args()
     WORK = args.work.resolve()
     args.proof_jobs = args.proof_jobs or args.jobs
@@ -398,6 +400,8 @@ def main():
     if clashes or 0 in numbers:
         parser.error("rows without a selector of their own: %s" % ", ".join(
             sum(clashes, []) + numbers.get(0, [])))
+    if args.where:
+        return where(rows)
     WORK.mkdir(parents=True, exist_ok=True)
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
@@ -501,6 +505,17 @@ def main():
     print("%-26s %3d" % ("rows", len(results)))
     # A row without a verdict fails the run as an open survivor does
     return 0 if results and all(item[0] in PASSING for item in results.values()) else 1
+
+
+def where(rows):
+    """Each row's present line and how it was found; 0 when no line is gone."""
+    gone = 0
+    for row in rows:
+        number, how = locate(row)
+        gone += number is None
+        print("%-4s %-40s %-12s %s" % (row["id"], "%s:%s" % (row["file"], row["line"]),
+                                       how, number or ""), flush=True)
+    return 1 if gone else 0
 
 
 def prove_only(rows, timeout):
