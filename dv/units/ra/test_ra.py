@@ -630,6 +630,34 @@ async def dr7_full_store_then_promotion(dut):
 
 
 @cocotb.test()
+async def extra_entry_published(dut):
+    """A word that inserts into the extra entries while the store holds 30 cells."""
+    bench = await new_bench(dut)
+    # Thirty cells on four columns and four rows, one per word, fill entries
+    # 0 to 29. The last word repeats the cells of IOs 0 and 1 on row 10, so
+    # its first two ports insert nothing and its third cell goes to entry 32.
+    # That cell needs a ninth line.
+    words = []
+    for col, rows in enumerate([(10, 11, 12, 13), (10, 14, 15, 16), (17, 18, 19, 20),
+                                (21, 22, 23, 24)]):
+        words += [(row, 1 << col) for row in rows]
+    for row in range(3):
+        words += [(row, 1 << (8 + 4 * row + k)) for k in range(4)]
+    words += [(3, 1 << 40), (3, 1 << 44)]
+    last = (10, bits_of([0, 1, 50]))
+    jobs = [
+        job_from_words("extra entry, ninth line", 0, words + [last]),
+        job_from_words("extra entry, cell on a stored row", 1,
+                       words + [(3, bits_of([40, 44, 45]))]),
+    ]
+    await bench.run(jobs)
+    for job in jobs:
+        if len(job.cells) != 31:
+            bench.error("%s: %d cells, 31 intended" % (job.describe(), len(job.cells)))
+    assert_clean(bench)
+
+
+@cocotb.test()
 async def early_abort_and_halt(dut):
     """Pivots above the spares left: irreparable, and halt with ABORT_STOP."""
     bench = await new_bench(dut)
@@ -956,7 +984,8 @@ def _run(testcase, label, extra_env=None):
 
 DEFAULT_CASES = ["spare_column_count", "must_repair_over_stored_cells", "last_fail_before_end",
                  "dr6_must_repair_drops_cells", "dr7_full_store_then_promotion",
-                 "early_abort_and_halt", "reset_mid_run", "run_modes", "column_mux_positions_merge",
+                 "extra_entry_published", "early_abort_and_halt", "reset_mid_run", "run_modes",
+                 "column_mux_positions_merge",
                  "random_maps", "dense_maps", "report_latency"]
 
 
