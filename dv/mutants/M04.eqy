@@ -26,15 +26,16 @@ gold-nomatch u_ra2.g_eval*.u_eval.limit
 gold-nomatch u_ra2.g_eval*.u_eval.give_up
 gold-nomatch u_ra2.verdict
 gold-nomatch u_ra2.solvable
-gold-nomatch u_ra2.emit_search
-gold-nomatch u_ra2.emit_col_cells
+gold-nomatch u_ra2.emit_covered
+gold-nomatch u_ra2.emit_order
+gold-nomatch u_ra2.emit_pending
 gold-nomatch u_ra2.emit_from_search
 gold-nomatch u_ra2.emit_pick
 gold-nomatch u_ra2.emit_col
 gold-nomatch u_ra2.emit_done
 gold-nomatch u_ra2.emit_row
 gold-nomatch u_ra2.emit_io
-gold-nomatch u_ra2.single_rows_left
+gold-nomatch u_ra2.emit_rows_left
 gold-nomatch u_ra2.\$*
 gate-nomatch u_ra2.searched
 gate-nomatch u_ra2.search_limit
@@ -42,15 +43,16 @@ gate-nomatch u_ra2.g_eval*.u_eval.limit
 gate-nomatch u_ra2.g_eval*.u_eval.give_up
 gate-nomatch u_ra2.verdict
 gate-nomatch u_ra2.solvable
-gate-nomatch u_ra2.emit_search
-gate-nomatch u_ra2.emit_col_cells
+gate-nomatch u_ra2.emit_covered
+gate-nomatch u_ra2.emit_order
+gate-nomatch u_ra2.emit_pending
 gate-nomatch u_ra2.emit_from_search
 gate-nomatch u_ra2.emit_pick
 gate-nomatch u_ra2.emit_col
 gate-nomatch u_ra2.emit_done
 gate-nomatch u_ra2.emit_row
 gate-nomatch u_ra2.emit_io
-gate-nomatch u_ra2.single_rows_left
+gate-nomatch u_ra2.emit_rows_left
 gate-nomatch u_ra2.\$*
 
 # one partition for the whole unit instead of one per net

@@ -7,7 +7,10 @@
 The copies go to <folder>/reduced and are read by the RA2 eqy scripts in
 place of the packages of the checkout. Every other line of the packages is
 kept as it is. The store keeps more than two class passes, because a search
-runs its setup over every pass.
+runs its setup over every pass. The row_bits and io_bits of the descriptor
+table are clipped to the reduced ROW_W and IO_W, because RA2 keeps the
+address bits of the widest memory of the build and cannot select more bits
+than a cell holds.
 """
 
 import argparse
@@ -25,6 +28,12 @@ REDUCED = [
     ("rtl/build/pnr/hmb_build_pkg.sv", "NUM_SLOTS", "2"),
 ]
 
+# (package, descriptor field, reduced limit)
+CLIPPED = [
+    ("rtl/build/pnr/hmb_build_pkg.sv", "row_bits", 4),
+    ("rtl/build/pnr/hmb_build_pkg.sv", "io_bits", 3),
+]
+
 
 def reduce(source, folder):
     out = folder / "reduced"
@@ -36,6 +45,13 @@ def reduce(source, folder):
                                   r"\g<1>%s;" % value, text)
             if count != 1:
                 raise SystemExit("%s: %s found %d times" % (package, name, count))
+        for _, field, limit in (item for item in CLIPPED if item[0] == package):
+            text, count = re.subn(
+                r"(\b%s:\s*\d+'d)(\d+)" % field,
+                lambda match, limit=limit: match.group(1) + str(min(int(match.group(2)), limit)),
+                text)
+            if count == 0:
+                raise SystemExit("%s: descriptor field %s not found" % (package, field))
         (out / pathlib.Path(package).name).write_text(text)
 
 
