@@ -17,7 +17,7 @@ configuration includes ``syn/config.mk`` of the whole-design synthesis, so the
 platform, the pnr file list, ``HMB_RAM_MACROS``, the RAM macros, the floorplan
 utilization and the corners (``WC`` and ``BC``) are the same in both. It then
 sets the unit's wrapper as the top module. The access unit alone is laid out
-at 20% utilization, because its 2,106 ports need more pin positions than the
+at 20% utilization, because its 2,111 ports need more pin positions than the
 perimeter of a 40% die offers (1,608). The collars are laid out one at a
 time, because the 6,735 ports of all 16 needed a die at 10% utilization whose
 routing grid did not fit the machine's memory. Each unit keeps the parameters of
@@ -181,14 +181,25 @@ it was picked, and setup at the inputs is never easier than with the ideal
 edge. The output delays keep the ideal edge, which is the harder case for
 setup. A combinational path from an input to an output would be launched at
 the reference and captured at the ideal edge, so its hold check would be
-looser by the reference latency. The synthesized test bus has no such path,
-and the other units have not been checked for one. The skew between units is
-left to the top level.
+looser by the reference latency. The units that have such paths are listed
+in 3.5. The skew between units is left to the top level.
 
 The flow's hold repair inserts the buffers that are still needed, with its
 buffer cap raised to 100% of the instances (``syn/pnr/hold.tcl``) because
 the small units with macros exceed the flow's default of 20%. The hold margin
-is 10 ps. The repair stops the run with an error when it reaches the cap.
+is 10 ps, and 35 ps at the RAM macros. The repair stops the run with an error
+when it reaches the cap.
+
+In the routed sequencer unit the write address of a tag history macro missed
+hold by 9.6 ps (TNS -59.1 ps) at signoff with the 10 ps margin. The macro's
+clock pin sits behind five clock tree buffers, so its clock arrival moved by
+about 20 ps between the global routing estimate, which the last repair works
+on, and the extracted parasitics. ``syn/pnr/hold.tcl`` therefore adds 25 ps
+of hold uncertainty at the clock pins of the RAM macros before each repair
+and removes it afterwards. The repair then buffers the paths into the macros
+for 35 ps, while the written SDC and the signoff check them without the
+uncertainty. The clock is not changed. The sequencer layout has not been run
+again with this margin.
 
 The first stage of every hop pipeline of the test bus samples a unit input
 with no logic in between. With the ideal edge that unit stopped in clock tree
@@ -244,6 +255,171 @@ The exceptions are listed below. They apply only where both clocks exist.
 
 No clock group is declared, so a crossing that bypasses the handshake is
 still timed and shows up as a failing path.
+
+3.5 Port-to-port paths
+----------------------
+
+A combinational path from an input to an output of a layout unit is timed
+with both port delays, which leaves the unit 833 ps of the clock. In the chip
+the path starts at a register of one unit and ends at a register of another,
+so the wires on both sides need their share as well. ``syn/port_paths.tcl``
+links every unit module of the netlist of ``make synth-pnr`` as the top in
+turn and lists every input bit that reaches an output bit through logic
+alone, with the delay of its longest path at the slow corner, without wires.
+It was run with OpenSTA outside the make targets, on the netlists before and
+after the microcode readback was registered. The wrappers in ``syn/pnr/``
+only connect these modules to plain ports. The collar wrapper also ties the
+collar ID, so the paths from ``collar_id`` are left out below, and the access
+unit is the APB slave, the TAP and the register file, whose paths between
+them all start or end at registers.
+
+A path that stays is held by ``set_max_delay`` in ``syn/hmb_top.sdc`` to a
+share of the unit's 833 ps, with its reason beside it. The shares are 200 ps
+for a gate or two, 500 ps for decode and arbitration logic and 700 ps for the
+collar's functional data path. The paths are listed below by port group, with
+the number of bit paths and the longest delay of the group. The collar rows
+count the bit paths of all 15 collar modules.
+
+.. list-table:: Input-to-output paths of the layout units (``make synth-pnr``, ``syn/port_paths.tcl``)
+   :header-rows: 1
+   :widths: 10 26 26 8 8 22
+
+   * - Unit
+     - From
+     - To
+     - Bits
+     - Delay (ps)
+     - Disposition
+   * - ``seq``
+     - ``uc_elem``, ``uc_word``
+     - ``uc_rdata``
+     - 160
+     - 414
+     - Removed, the readback is registered.
+   * - ``access``
+     - ``uc_rdata``
+     - ``uc_wdata``
+     - 32
+     - 30
+     - Removed, the sequencer merges the strobes.
+   * - ``access``
+     - ``run_busy``, ``run_stopped``
+     - ``uc_we``
+     - 2
+     - 230
+     - Removed, ``uc`` is driven from registers.
+   * - ``access``
+     - ``rst_n``
+     - ``pready``
+     - 1
+     - 71
+     - Kept, 200 ps. No transfer completes in a reset cycle.
+   * - ``fuse``
+     - ``rst_n``
+     - ``efuse_prog``
+     - 1
+     - 118
+     - Kept, 200 ps. A reset ends a program pulse at once.
+   * - ``collar_0`` to ``collar_15``
+     - ``func_req``, ``func_we``, ``func_addr``, ``func_wdata``, ``func_wmask``
+     - ``mem_req``, ``mem_we``, ``mem_addr``, ``mem_spare_row_en``, ``mem_spare_row``, ``mem_wdata``, ``mem_wmask``
+     - 3,811
+     - 329
+     - Kept, 700 ps. The functional access passes the test mux and the repair
+       on its way to the SRAM beside the collar.
+   * - ``collar_0`` to ``collar_15``
+     - ``mem_rdata``
+     - ``func_rdata``
+     - 1,628
+     - 297
+     - Kept, 700 ps. The read data passes the column repair.
+   * - ``collar_0`` to ``collar_15``
+     - ``hop_cmd``, ``repair_done``, ``rst_n``
+     - ``func_busy``, ``mem_req``, ``mem_we``
+     - 540
+     - 274
+     - Kept, 500 ps. A SELECT, repair-done and reset block the functional
+       request in the cycle they arrive.
+   * - ``ra1_0``, ``ra1_1``
+     - ``abort_stop_en``
+     - ``halt``
+     - 1
+     - 22
+     - Kept, 200 ps. CTRL.ABORT_STOP gates the early abort halt.
+   * - ``ra2``
+     - ``fault_state``
+     - ``slot_released``
+     - 34
+     - 325
+     - Kept, 500 ps. A slot is released in the cycle RA2 takes its final
+       fault state.
+   * - ``rrf``
+     - ``req``, ``addr``
+     - ``gnt``
+     - 27
+     - 297
+     - Kept, 500 ps. A port is granted in the cycle of its request, which the
+       four-cycle register port wait (interface 11.1) relies on.
+   * - ``sched``
+     - ``diag_stopped``, ``load_busy``, ``load_rrf_ready``, ``run_cmd_open``
+     - ``run_stopped``, ``run_busy``
+     - 4
+     - 94
+     - Kept, 200 ps. Status follows its sources in the same cycle.
+   * - ``sched``
+     - ``load_busy``, ``load_rrf_ready``, ``run_budget``, ``run_rrf_access``
+     - ``rrf_req``
+     - 13
+     - 329
+     - Kept, 500 ps. The scheduler asks for the register file port in the
+       cycle it needs it.
+   * - ``sched``
+     - ``run_abort_stop_en``
+     - ``slot_abort_stop_en``
+     - 1
+     - 21
+     - Kept, 200 ps. Pass-through of CTRL.ABORT_STOP.
+
+The test bus, fail log, distribution and TAP have no such path, and neither
+have the sequencer and the register file once the readback is registered.
+
+Three of the kept groups still run through a unit and back to the one they
+came from, as the store readback did: the register file grant returns to
+each requester, ``run_cmd_open`` of the access unit returns from the
+scheduler as ``run_busy``, and the scheduler's register file request returns
+as its grant through the register file, so its two shares add up to
+1,000 ps. They carry a few gates each instead of a store multiplexer.
+Registering them would move the register port wait or BUSY by a cycle, which
+the specification fixes, so they are budgeted and left unchanged.
+
+``make synth-pnr`` on this change gave the figures below, on a machine shared
+with other builds and layout runs. The sequencer and access rows compare the
+units with the run before the change.
+
+.. list-table:: Synthesis with the registered readback (``make synth-pnr``)
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - Build cells, flops, area
+     - 166,951, 21,149, 23,986 um2
+     - 167,189, 21,225, 24,016 um2
+   * - Build worst setup slack, slow corner, before placement
+     - +480.4 ps, APB address register to the microcode operation flags of slot 0
+     - +504.0 ps, collar ``func_wmask`` to ``mem_wmask``, no failing endpoint
+   * - Sequencer unit cells, flops, area
+     - 25,931, 2,718, 3,631.0 um2
+     - 26,196, 2,749, 3,651.4 um2
+   * - Sequencer unit worst register-to-register slack
+     - +887.4 ps
+     - +887.4 ps
+   * - Access unit cells, flops, area
+     - 4,531, 571, 582.9 um2
+     - 4,474, 616, 582.3 um2
+
+``make gls`` passed on the netlist of this run, with power-on ending 268 cycles
+after reset and 1,676 test cycles, as on the netlist of section 5.
 
 4. Synthesis
 ============
@@ -304,6 +480,9 @@ collars were mapped as 15 modules, one for each memory geometry.
      - 534 s, 0.69 GB peak
    * - Timing step, unit step
      - 34 s and 18 s, 1.01 GB and 1.49 GB peak
+
+These figures predate the registered microcode readback, whose run is given
+in 3.5.
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
@@ -658,6 +837,151 @@ The area dropped by 30% and the flops by 43%. The worst path of every run is
 the state version at the input to ``fault_take``, which the cuts do not
 touch. The worst register-to-register path moved from the class stage to
 the replay step of the emitter.
+
+4.6 Timing step run time
+------------------------
+
+OpenSTA gives every input port that has an input delay tags of its own, and
+its tag lookup slows down as the number of tags grows. The arrival search of
+the timing step therefore takes time in the square of the number of inputs
+with an input delay. The test bus unit of the full build has 41,186 inputs,
+and its timing step took 4,951 s. The full build has about 116,000 (452 per
+collar), and its timing step was still in its first slack search after two
+hours.
+
+The timing step needs no input delay to check setup before placement. The
+clocks are ideal, and every ``clk`` register captures on the rising edge, so
+an input delay ``D`` on a clock of period ``P`` gives the same setup check as
+a maximum delay of ``P - D`` from the port. ``syn/timing.tcl`` reads the input
+delays from the SDC that the flow writes (``1_synth.sdc``), removes them and
+sets one maximum delay per clock and value instead, 1,458 ps from every
+``clk`` input. The minimum delays are removed with them, because the step
+reports setup alone. The conversion is skipped as listed below.
+
+* A port that any other constraint of the SDC names keeps its input delay.
+* A clock with a falling-edge register keeps the input delays of its ports,
+  which keeps ``trst_n``, ``tms`` and ``tdi`` on ``tck``.
+* Every input keeps its delay when the SDC sets a clock latency, a clock
+  uncertainty or a propagated clock.
+
+The layout flow keeps the input delays of the SDC, because
+``syn/pnr/hold.tcl`` moves them to the clock tree (section 3.3). The timing
+log prints the wall time and memory after each step, in lines that begin
+with ``hmb:``.
+
+The cost of the input delays was measured on a netlist of ``N`` flops, each
+fed from its own input port, in OpenSTA alone with the slow-corner libraries
+and one corner. The CPU time of the first worst-slack search is listed below.
+
+.. list-table:: Worst-slack search against constrained inputs
+   :header-rows: 1
+
+   * - Inputs
+     - Input delays
+     - Maximum delays
+   * - 2,000
+     - 0.4 s
+     - 0.1 s
+   * - 4,000
+     - 1.5 s
+     - 0.2 s
+   * - 8,000
+     - 5.3 s
+     - 0.5 s
+   * - 16,000
+     - 27.1 s
+     - 1.0 s
+   * - 32,000
+     - 110.4 s
+     - 2.1 s
+   * - 64,000
+     - not run
+     - 4.6 s
+
+Each doubling of the inputs took four times as long with input delays and
+twice as long with maximum delays. The timing step gave the same report
+(``timing.txt``, every slack and path) with and without the conversion on the
+netlists of ``make synth-pnr`` and of ``make synth-unit SYNTH_UNIT=tbus
+SYNTH_BUILD=pnr``. The full-build figures are listed below. The run with input delays comes from the previous
+release, on the same test bus RTL. The run with maximum delays shared the
+machine at a load of about 30 on eight cores. The same step with the input
+delays, started beside it on the same netlist, was stopped while still in its
+first worst-slack search.
+
+.. list-table:: Timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``
+   :header-rows: 1
+
+   * - Figure
+     - Input delays
+     - Maximum delays
+   * - Wall time
+     - 4,951 s
+     - 402 s (163 s CPU)
+   * - First worst-slack search
+     - not finished after 2,270 s (1,440 s CPU), stopped
+     - 204 s
+   * - Peak memory
+     - not kept
+     - 3.10 GB
+   * - Worst setup slack
+     - +1,127 ps
+     - +1,126.8 ps
+   * - Worst register-to-register slack
+     - +1,419 ps
+     - +1,419.0 ps
+
+The whole full build has not been timed since, because its netlist step
+takes about 90 minutes.
+
+4.7 Top-level glue
+------------------
+
+The top level of the full build held 60,674 cells and no flop in ``make
+synth-full`` (4,423 um2). Every collar has ``PORT_DW`` (144) bits of
+``func_rdata``, ``mem_wdata`` and ``mem_wmask``, and the bits above the width
+of its memory are constant zero, as the specification requires. Synthesis
+propagates these constants out of the collar modules and maps them to one tie
+cell per module. The flow then puts a ``BUFx2`` between the tie cell and every
+port bit that it drives (``SYNTH_INSBUF``). The 20,224 bits above the memory
+widths of the 256 collars, on three ports each, gave 60,672 buffers, and the
+two remaining cells are the ``TIEHI`` and ``TIELO`` cells. These two also
+drive the collar IDs, which take no cell of their own.
+
+A buffer of a constant does no work, so the whole-design synthesis sets
+``SYNTH_INSBUF`` to 0 (``syn/config.mk``) and leaves these bits on the tie
+cell. The layout units keep the buffers, so that each constant port of a unit
+keeps a driver of its own.
+
+Without the buffers the pnr build lost 6,244 cells in ``make synth-pnr``,
+because the units also drop the buffers of their own constant and
+pass-through port bits. The figures are listed below. The flops are
+unchanged, and the worst path of the APB address into the sequencer is one
+buffer shorter. The full build has not been synthesized since. By the same
+mapping its top level keeps only its two tie cells. ``make gls`` passed on
+the pnr netlists with and without the buffers, with power-on done after 305
+cycles and 1,676 cycles in all in both.
+
+.. list-table:: Pass-through buffers in ``make synth-pnr``
+   :header-rows: 1
+
+   * - Figure
+     - With buffers
+     - Without
+   * - Cells
+     - 166,951
+     - 160,707
+   * - Area
+     - 23,986 um2
+     - 23,531 um2
+   * - Top-level cells
+     - 451 (449 ``BUFx2``)
+     - 2
+   * - Collar cells, 16 collars
+     - 20,909
+     - 17,998
+   * - Worst setup slack, slow corner, before placement
+     - +480.4 ps
+     - +504.0 ps
 
 5. Gate-Level Test
 ==================
