@@ -703,8 +703,8 @@ BEYOND_RECORDS = [
     (record(7, ROW, 0, 1023), (7, 0, 1023)),        # rows 1024, row_bits 10
     (record(7, ROW, 0, 1024), None),                # keeps row 1023
     (record(7, ROW, 3, 5000), None),
-    (record(14, ROW, 1, 8), None),                  # rows 8, row_bits 3
-    (record(14, ROW, 1, 7), (14, 1, 7)),
+    (record(14, ROW, 1, 1), None),                  # one row, row_bits 1
+    (record(14, ROW, 1, 0), (14, 1, 0)),
     (record(14, COLUMN, 2, 48), None),              # width 48, io_bits 6
     (record(5, ROW, 0, 39), (5, 0, 39)),            # rows 40
     (record(5, ROW, 0, 40), None),                  # keeps row 39
