@@ -37,6 +37,7 @@ PORT_DW_SPARE = 4
 IMAGE_W = 80
 HEADER = 0x484D4200
 ID_VALUE = 0x484D4201
+CTRL_IRQ_EN = 2
 
 REG = dict(
     ID=0x000, CONFIG=0x004, CMD=0x008, CTRL=0x00C, STATUS=0x010,
@@ -608,6 +609,47 @@ def compare_ops(cid, desc, planned, seen, dw, repair=None):
         if len(errors) > 5:
             break
     return errors
+
+
+# =============================================================================
+# Test steps
+# =============================================================================
+async def powered(dut, seed=1, build="test", irq=False, fuse=False, limit=20000):
+    """Clock, reset and the power-on load, with IRQ.DONE enabled on irq.
+    Returns the environment, or with fuse the environment and an eFuse
+    monitor that watches from the first clock edge."""
+    env = Env(dut, build=build)
+    monitor = None
+    if fuse:
+        import fuse_env
+
+        dut.efuse_preload_stuck.value = 0
+        dut.efuse_peek_addr.value = 0
+        monitor = fuse_env.FuseEnv(env)
+    await env.start(seed=seed)
+    await env.power_on(limit=limit)
+    if irq:
+        await env.write(REG["CTRL"], CTRL_IRQ_EN)
+    return (env, monitor) if fuse else env
+
+
+async def final_checks(env, fuse=None, tap=None, shorts=0):
+    """Checks that hold at the end of every top-level test, with those of the
+    eFuse monitor and the TAP monitor where given. shorts is the number of
+    short program pulses that a test causes on purpose."""
+    dut = env.dut
+    if tap is not None:
+        assert not tap.violations, "TAP monitor:\n" + "\n".join(tap.violations)
+    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
+    if fuse is not None:
+        assert int(dut.efuse_errors.value) == 0, \
+            "eFuse model saw %d protocol errors" % int(dut.efuse_errors.value)
+        assert int(dut.efuse_shorts.value) <= shorts, \
+            "eFuse model saw %d short program pulses" % int(dut.efuse_shorts.value)
+        assert not fuse.prog_in_reset, \
+            "efuse_prog high with rst_n low in cycles %r" % fuse.prog_in_reset[:4]
+    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
+    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
 
 
 # =============================================================================

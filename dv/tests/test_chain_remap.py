@@ -11,9 +11,9 @@ from cocotb.triggers import ClockCycles, FallingEdge
 import hmb_env
 import known_issues
 from fuse_env import check_port_remap, expected_repair
-from hmb_env import (ERR_LOAD, ERR_TAG, FAIL, PASS, REG, ST_BUSY,
-                     ST_LOAD_ERROR, ST_REPAIR_DONE, STATUS_NAME, Env,
-                     compare_ops, expand, fault, program_of)
+from hmb_env import (ERR_LOAD, FAIL, PASS, REG, ST_BUSY, ST_LOAD_ERROR,
+                     ST_REPAIR_DONE, STATUS_NAME, compare_ops, expand, fault,
+                     final_checks, powered, program_of)
 from hmb_model.fuse import RepairWord, Spare, chain_image
 from hmb_model.memory import FaultyMemory
 
@@ -28,19 +28,6 @@ ADDR_ONES = 0x3FFF
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def limit_of(desc, slot):
     return desc.rows if slot < 4 else desc.width
 

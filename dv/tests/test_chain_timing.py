@@ -10,9 +10,10 @@ from cocotb.triggers import ClockCycles, FallingEdge
 
 import hmb_env
 import known_issues
-from hmb_env import (ERR_LOAD, ERR_TAG, OPC, PASS, REG, REPAIRED, ST_BUSY,
-                     ST_LOAD_ERROR, ST_REPAIR_DONE, STATUS_NAME, Env,
-                     compare_ops, expand, fault, pin_transfer, program_of)
+from hmb_env import (ERR_LOAD, OPC, PASS, REG, REPAIRED, ST_BUSY,
+                     ST_LOAD_ERROR, ST_REPAIR_DONE, STATUS_NAME, compare_ops,
+                     expand, fault, final_checks, pin_transfer, powered,
+                     program_of)
 from hmb_model import chain as chains
 from hmb_model.fuse import RepairWord, Spare, chain_image
 from hmb_model.rounds import repair_rounds
@@ -48,20 +49,6 @@ STUCK_COLLAR = 6
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    await env.write(REG["CTRL"], CTRL_IRQ_EN)
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 class Pins:
     """busy, irq, repair_done and func_busy of every cycle."""
 
@@ -284,7 +271,7 @@ async def chain_break_returned(dut):
     """A link held at the wrong value while the chain returns its old
     content or header fails the check of that chain only, and the next
     LOAD passes."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     pins = Pins(env)
     loaded = dict.fromkeys(range(env.nc), 0)
     failures = []
@@ -323,7 +310,7 @@ async def chain_break_image(dut):
     """A link held at the wrong value while a downstream image passes it
     leaves that image wrong with the check passed. The next LOAD returns the
     wrong image and fails, and the one after passes."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     pins = Pins(env)
     label, chain, collar, first, count = BREAK_IMAGE
     loaded = dict.fromkeys(range(env.nc), 0)
@@ -363,7 +350,7 @@ async def chain_break_power_on(dut):
     """A link stuck at 1 from reset through the power-on load: the load
     fails, the collars behind the link hold ones, BUSY falls, and the next
     two LOADs fail and pass."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     pins = Pins(env)
     chain = env.descs[STUCK_COLLAR].chain
     order = chains.members(env.descs, chain)
@@ -424,7 +411,7 @@ async def chain_break_power_on(dut):
 async def run_cycles_march_c(dut):
     """RUN_CYCLES of March C on one memory of each distance class and read
     latency, of a LOAD, and unchanged by refused and idle commands."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     pins = Pins(env)
     program = program_of("march_c")
     await env.load_program(program)
@@ -497,7 +484,7 @@ def repair_faults(descs):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def run_cycles_repair(dut):
     """RUN_CYCLES of a REPAIR of four memories with one reload and retest."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     pins = Pins(env)
     program = program_of("march_c")
     faults = repair_faults(env.descs)
@@ -578,7 +565,7 @@ def batch_overhead(desc, gap, ready):
 async def first_batch_overhead(dut):
     """Overhead of every first-batch memory with CMD written 3 to 20 cycles
     after a change of ENABLE or BUDGET and after an unchanged ENABLE."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     program = program_of("march_c")
     await env.load_program(program)
     await env.enable(BATCH)
@@ -637,7 +624,7 @@ async def first_batch_overhead(dut):
 async def later_start_latency(dut):
     """Memories held by BUDGET behind a heavier one start one per cycle when
     it ends, each 3 + d cycles from its lane to its SRAM port."""
-    env = await powered(dut)
+    env = await powered(dut, irq=True)
     program = program_of("march_c")
     await env.load_program(program)
     failures = []

@@ -9,9 +9,9 @@ from cocotb.triggers import ClockCycles, RisingEdge
 
 import fuse_env
 import hmb_env
-from hmb_env import (ERR_CMD, ERR_TAG, OPC, PASS, REG, ST_BUSY, ST_LOAD_ERROR,
-                     ST_REPAIR_DONE, ST_RRF_READY, STATUS_NAME, TESTING, Env,
-                     compare_ops, expand, program_of)
+from hmb_env import (ERR_CMD, OPC, PASS, REG, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
+                     ST_RRF_READY, STATUS_NAME, TESTING, compare_ops, expand,
+                     final_checks, powered, program_of)
 from hmb_model import fuse as fuse_model
 
 WATCHDOG_US = 2000
@@ -26,19 +26,6 @@ LONG_COLLAR = 6
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 async def refused(env, opcode, busy, label):
     """Write one opcode and check that it is refused; returns failures."""
     await env.write(REG["ERROR"], 0x1F)

@@ -14,9 +14,9 @@ from diag_env import (CONFIG_FAIL_LOG, FLOG, check_diag, cover_diag_event,
                       cover_scenario, diag_case, export_coverage, faults_for_nth,
                       high_address, load_diag_faults, raw_access, read_entry,
                       read_log, run_diag, seeded, stuck_fault)
-from hmb_env import (ERR_CMD, ERR_TAG, ERR_WEIGHT, LANE_TO_PORT, NOT_TESTED, OPC, REG,
-                     ST_BUSY, ST_STOPPED, STATUS_NAME, Env, expand, fault, parse,
-                     program_of)
+from hmb_env import (ERR_CMD, ERR_WEIGHT, LANE_TO_PORT, NOT_TESTED, OPC, REG, ST_BUSY,
+                     ST_STOPPED, STATUS_NAME, Env, expand, fault, final_checks, parse,
+                     powered, program_of)
 from hmb_model import Descriptor
 from hmb_model import diag as model
 from hmb_model.memory import Fault
@@ -36,20 +36,6 @@ PAUSE = 200
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    error = await env.read(REG["ERROR"])
-    assert not error & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 async def command_refused(env, opcode, busy):
     """Write a command that must be refused; returns an error line or None."""
     await env.write(REG["ERROR"], ERR_CMD)

@@ -11,11 +11,11 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import fuse_env
 import hmb_env
-from fuse_env import (COLUMN, ROW, FuseEnv, check_loaded, expected_repair,
-                      file_errors, fresh_word, program_errors, record)
-from hmb_env import (ERR_CMD, ERR_FUSE, ERR_TAG, FAIL, ID_VALUE, IRREPARABLE,
-                     OPC, PASS, REG, REPAIRED, ST_BUSY, STATUS_NAME, Env,
-                     check_cover, expected_result, fault, program_of)
+from fuse_env import (COLUMN, ROW, check_loaded, expected_repair, file_errors,
+                      fresh_word, program_errors, record)
+from hmb_env import (ERR_CMD, ERR_FUSE, FAIL, ID_VALUE, IRREPARABLE, OPC, PASS,
+                     REG, REPAIRED, ST_BUSY, STATUS_NAME, check_cover,
+                     expected_result, fault, final_checks, powered, program_of)
 from hmb_model import fuse as fuse_model
 
 WATCHDOG_US = 2000
@@ -27,31 +27,12 @@ IRQ_DONE = 1
 # =============================================================================
 async def fuse_powered(dut, array=None, stuck=None, build="test", seed=1):
     """Power-on, then a clk reset with the array preloaded while rst_n is low."""
-    env = Env(dut, build=build)
-    dut.efuse_preload_stuck.value = 0
-    dut.efuse_peek_addr.value = 0
-    fuse = FuseEnv(env)
-    await env.start(seed=seed)
-    await env.power_on(limit=60000)
+    env, fuse = await powered(dut, seed=seed, build=build, fuse=True, limit=60000)
     await hmb_env.check_images(env, fuse_model.empty_file(env.descs), "blank power-on: ")
     if array or stuck:
         await fuse.reset_with(array, stuck)
         await env.power_on(limit=60000)
     return env, fuse
-
-
-async def final_checks(env, fuse, shorts=0):
-    """Checks that hold after every fuse test."""
-    dut = env.dut
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert int(dut.efuse_errors.value) == 0, \
-        "eFuse model saw %d protocol errors" % int(dut.efuse_errors.value)
-    assert int(dut.efuse_shorts.value) <= shorts, \
-        "eFuse model saw %d short program pulses" % int(dut.efuse_shorts.value)
-    assert not fuse.prog_in_reset, \
-        "efuse_prog high with rst_n low in cycles %r" % fuse.prog_in_reset[:4]
-    error = await env.read(REG["ERROR"])
-    assert not error & ERR_TAG, "ERROR.TAG set"
 
 
 async def clear_errors(env):

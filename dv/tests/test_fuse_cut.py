@@ -11,8 +11,8 @@ from cocotb.triggers import FallingEdge
 import fuse_env
 import hmb_env
 import known_issues
-from fuse_env import ROW, FuseEnv, file_errors, fresh_word, program_errors
-from hmb_env import ERR_CMD, ERR_FUSE, ERR_TAG, ID_VALUE, REG, Env
+from fuse_env import ROW, file_errors, fresh_word, program_errors
+from hmb_env import ERR_CMD, ERR_FUSE, ID_VALUE, REG, final_checks, powered
 from hmb_model import fuse as fuse_model
 from hmb_model.fuse import Record
 
@@ -30,16 +30,6 @@ RECORD_ONES = 15
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut):
-    env = Env(dut, build="sweep")
-    dut.efuse_preload_stuck.value = 0
-    dut.efuse_peek_addr.value = 0
-    fuse = FuseEnv(env)
-    await env.start()
-    await env.power_on(limit=POWER_ON_LIMIT)
-    return env, fuse
-
-
 async def reset_checked(env, label):
     """clk reset with an ID read in the first cycle after it, then power-on."""
     await env.reset(6, first_addr=REG["ID"])
@@ -112,18 +102,6 @@ async def program_checked(env, fuse, before, array, label):
     return result, ["%s%s" % (label, e) for e in errors]
 
 
-async def final_checks(env, fuse):
-    dut = env.dut
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert int(dut.efuse_errors.value) == 0, \
-        "eFuse model saw %d protocol errors" % int(dut.efuse_errors.value)
-    assert int(dut.efuse_shorts.value) == 0, \
-        "eFuse model saw %d short program pulses" % int(dut.efuse_shorts.value)
-    assert not fuse.prog_in_reset, \
-        "efuse_prog high with rst_n low in cycles %r" % fuse.prog_in_reset[:4]
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-
-
 # =============================================================================
 # Cut after every pulse
 # =============================================================================
@@ -170,7 +148,7 @@ async def cut_pulses(dut, first, last, name):
     spare is programmed again at NEXT and applied after a further power-on.
     A cut after the last pulse leaves a whole record, which the model takes
     as valid."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, build="sweep", fuse=True, limit=POWER_ON_LIMIT)
     assert env.nc == 256 and CUT_COLLAR < env.nc
     desc = env.descs[CUT_COLLAR]
     assert CUT_SLOT < desc.spare_rows and CUT_ADDR < desc.rows
@@ -254,7 +232,7 @@ async def fuse_cut_late_pulses(dut):
 async def fuse_full_array(dut):
     """FUSE_RECORDS valid records: the sense sets NEXT to FUSE_RECORDS, and
     FUSE_PROG of a fresh spare sets ERROR.FUSE and gives no pulse."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, build="sweep", fuse=True, limit=POWER_ON_LIMIT)
     assert fuse.records == 1024
     array = fuse_env.random_records(env.descs, fuse.records, random.Random(11))
     await fuse.reset_with(array)

@@ -8,9 +8,9 @@ import pytest
 from cocotb.triggers import ClockCycles
 
 import hmb_env
-from hmb_env import (ERR_CMD, ERR_TAG, FAIL, NOT_TESTED, PASS, REG, ST_BUSY,
-                     STATUS_NAME, Env, compare_ops, expand, expected_result,
-                     fault, parse)
+from hmb_env import (ERR_CMD, FAIL, NOT_TESTED, PASS, REG, ST_BUSY,
+                     STATUS_NAME, compare_ops, expand, expected_result, fault,
+                     final_checks, parse, powered)
 
 WATCHDOG_US = 2000
 
@@ -21,19 +21,6 @@ COLLARS = [0, 1, 8, 14]
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def model_status(desc, program, faults=()):
     fails, _, _ = expected_result(desc, program, list(faults))
     return FAIL if fails else PASS

@@ -7,9 +7,9 @@ import cocotb
 import pytest
 
 import hmb_env
-from hmb_env import (ERR_TAG, IRREPARABLE, NOT_TESTED, PASS, REG, REPAIRED,
-                     STATUS_NAME, Env, check_cover, compare_ops, expand,
-                     expected_result, fault, program_of)
+from hmb_env import (IRREPARABLE, NOT_TESTED, PASS, REG, REPAIRED, STATUS_NAME,
+                     check_cover, compare_ops, expand, expected_result, fault,
+                     final_checks, powered, program_of)
 
 WATCHDOG_US = 2000
 
@@ -17,19 +17,6 @@ WATCHDOG_US = 2000
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def word(desc, row, col=0):
     return desc.address(row, col)
 

@@ -9,7 +9,7 @@ import cocotb
 import pytest
 
 import hmb_env
-from hmb_env import REG, Env
+from hmb_env import REG, powered
 
 WATCHDOG_US = 2000
 
@@ -17,13 +17,6 @@ WATCHDOG_US = 2000
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
 def byte_mask(strb):
     return sum(0xFF << (8 * byte) for byte in range(4) if strb >> byte & 1)
 

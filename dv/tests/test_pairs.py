@@ -7,8 +7,9 @@ import pytest
 
 import fuse_env
 import hmb_env
-from hmb_env import (ERR_TAG, PASS, REG, REPAIRED, STATUS_NAME, Env, FaultyMemory,
-                     check_cover, compare_ops, expand, expected_result, fault, program_of)
+from hmb_env import (PASS, REG, REPAIRED, STATUS_NAME, FaultyMemory, check_cover,
+                     compare_ops, expand, expected_result, fault, final_checks,
+                     powered, program_of)
 
 WATCHDOG_US = 8000
 POWER_ON_LIMIT = 60000
@@ -25,19 +26,11 @@ READ_LATENCIES = range(1, 4)
 # Shared steps
 # =============================================================================
 async def load_powered(dut):
-    env = Env(dut, build="sweep")
-    await env.start()
-    await env.power_on(limit=POWER_ON_LIMIT)
+    env = await powered(dut, build="sweep", limit=POWER_ON_LIMIT)
     pairs = sorted((env.descs[cid].distance, env.descs[cid].read_lat) for cid in PAIR_COLLARS)
     assert pairs == [(d, lat) for d in DISTANCES for lat in READ_LATENCIES], \
         "collars 0 to 20 do not hold every pair: %r" % pairs
     return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
 
 
 def pair_text(desc):

@@ -10,8 +10,8 @@ from cocotb.triggers import FallingEdge
 
 import hmb_env
 import known_issues
-from hmb_env import (ERR_CMD, ERR_TAG, FAIL, NOT_TESTED, PASS, REG,
-                     STATUS_NAME, Env, compare_ops, expand, parse)
+from hmb_env import (ERR_CMD, FAIL, NOT_TESTED, PASS, REG, STATUS_NAME, compare_ops,
+                     expand, final_checks, parse, powered)
 from hmb_model.memory import FaultyMemory
 from hmb_model.microcode import NUM_ELEMS, Element, encode_program
 
@@ -135,19 +135,6 @@ def back_to_back_program():
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def first_batch(env, collars, budget=0xFFF):
     """Memories that start while every slot is free, interface 5.2."""
     batch, weight = [], 0

@@ -12,9 +12,8 @@ import diag_env
 import hmb_env
 import known_issues
 import scoreboard
-from fuse_env import FuseEnv
-from hmb_env import (ERR_TAG, PASS, REG, ST_BUSY, STATUS_NAME, TESTING, Env,
-                     expand, program_of)
+from hmb_env import (ERR_TAG, PASS, REG, ST_BUSY, STATUS_NAME, TESTING, expand,
+                     powered, program_of)
 from hmb_model.diag import (MemoryRun, check_stops, compare_log, diag_memories,
                             predict_logs, reference_stops, stop_kind)
 from hmb_model.fuse import RepairWord, empty_file
@@ -43,16 +42,6 @@ COLUMN_COLLARS = [0, 5, 11, 13, 12, 14, 9, 15]
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut):
-    env = Env(dut)
-    dut.efuse_preload_stuck.value = 0
-    dut.efuse_peek_addr.value = 0
-    fuse = FuseEnv(env)
-    await env.start()
-    await env.power_on()
-    return env, fuse
-
-
 async def watch_reports(env, collars, plans):
     """Poll MEM_STATUS until every memory has left TESTING in its first
     march; returns the cycle of the poll that saw each one leave."""
@@ -197,7 +186,7 @@ async def accounted(env, label):
 async def every_read_fails(dut):
     """Eight memories at once whose every read fails on every IO, with the
     march running to its end and with early abort stopping it."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, fuse=True)
     program = hmb_env.parse(MARCH_C_COMPLEMENT)
     errors = await stress_repair(env, fuse, STRESS_COLLARS, program, 0, "full_march")
     errors += await stress_repair(env, fuse, STRESS_COLLARS, program, 1, "early_abort",
@@ -212,7 +201,7 @@ async def stuck_columns(dut):
     """Eight memories whose reads fail on every odd IO or every odd
     column-mux position, so that columns and rows turn must-repair at the
     fail rate of one word per read cycle, followed by retest rounds."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, fuse=True)
     program = hmb_env.parse(COLUMN_STRIPE)
     errors = await stress_repair(env, fuse, COLUMN_COLLARS, program, 0, "stuck_columns",
                                  overhead=False, every_read=False)
@@ -224,7 +213,7 @@ async def stuck_columns(dut):
 async def fail_log_full_rate(dut):
     """DIAG on memories whose every read fails: the log fills at one fail
     per cycle, and with STOP_N 96 the stop keeps every fail issued."""
-    env, _ = await powered(dut)
+    env, _ = await powered(dut, fuse=True)
     program = hmb_env.parse(MARCH_C_COMPLEMENT)
     collars = [12, 3]
     errors = []
@@ -354,7 +343,7 @@ async def worst_pairs_run(env, fuse, opcode, enable_last=False):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def worst_pairs_test(dut):
     """TEST of eight memories at the worst distance and read latency pairs."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, fuse=True)
     errors = await worst_pairs_run(env, fuse, "TEST")
     hmb_env.export_coverage("worst_pairs_test")
     assert not errors, "\n".join(errors[:30])
@@ -363,7 +352,7 @@ async def worst_pairs_test(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def worst_pairs_repair(dut):
     """REPAIR of the same eight memories, each with two stuck-at cells."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, fuse=True)
     errors = await worst_pairs_run(env, fuse, "REPAIR")
     hmb_env.export_coverage("worst_pairs_repair")
     assert not errors, "\n".join(errors[:30])
@@ -372,7 +361,7 @@ async def worst_pairs_repair(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def worst_pairs_enable_last(dut):
     """TEST of the same eight memories with their ENABLE write right before CMD."""
-    env, fuse = await powered(dut)
+    env, fuse = await powered(dut, fuse=True)
     errors = await worst_pairs_run(env, fuse, "TEST", enable_last=True)
     hmb_env.export_coverage("worst_pairs_enable_last")
     assert not errors, "\n".join(errors[:30])
@@ -598,7 +587,7 @@ async def diag_stop_positions(dut):
     trailing pause before END) for STOP_N from 1 to above 96, with the
     fails of every read at full rate. Each stop is checked against the stop
     rules and the log against the model."""
-    env, _ = await powered(dut)
+    env, _ = await powered(dut, fuse=True)
     rng = random.Random("diag_stop_positions")
     await env.write(REG["CTRL"], 0)
     delays, errors = await measure_delays(env, AIM_COLLARS + [6])
@@ -655,7 +644,7 @@ def reversal_faults(desc, program, delay, stop_n):
 async def diag_stop_reversal(dut):
     """DIAG stops aimed at a direction reversal with STOP_N 1, 2 and a drawn
     value from 3 to 15, from each collar's measured stop delay."""
-    env, _ = await powered(dut)
+    env, _ = await powered(dut, fuse=True)
     rng = random.Random("diag_stop_reversal")
     await env.write(REG["CTRL"], 0)
     delays, errors = await measure_delays(env, REVERSAL_COLLARS)

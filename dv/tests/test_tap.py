@@ -11,8 +11,9 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 import hmb_env
 import tap_env
-from hmb_env import (ERR_CMD, ERR_TAG, FAIL, ID_VALUE, OPC, PASS, REG, ST_BUSY,
-                     STATUS_NAME, Env, encode_program, fault, program_of)
+from hmb_env import (ERR_CMD, FAIL, ID_VALUE, OPC, PASS, REG, ST_BUSY,
+                     STATUS_NAME, Env, encode_program, fault, final_checks,
+                     powered, program_of)
 from tap_env import (IDCODE, IR_BYPASS, IR_CAPTURE, IR_IDCODE, IR_REG_ACCESS,
                      REG_DR_W, Tap, apb_pin_write, reg_word, release_reset)
 
@@ -28,18 +29,9 @@ FLOG_CTRL, FLOG_STATUS, FLOG_PTR, FLOG_DATA = 0x1B0, 0x1B4, 0x1B8, 0x1C0
 async def tap_powered(dut, period_ns=FAST_NS, seed=1, absent=False):
     """Power-on with trst_n low and tck stopped from the random initial state,
     then the JTAG driver."""
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
+    env = await powered(dut, seed=seed)
     tap = await Tap(dut, period_ns, absent=absent).start()
     return env, tap
-
-
-async def final_checks(env, tap):
-    assert not tap.violations, "TAP monitor:\n" + "\n".join(tap.violations)
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    error = await env.read(REG["ERROR"])
-    assert not error & ERR_TAG, "ERROR.TAG set"
 
 
 async def tap_wait_idle(tap, limit=400):
@@ -131,7 +123,7 @@ async def tap_instructions(dut):
             failures.append("DR after trst_n %#x" % got)
     tap_env.cover_event("trst_stopped")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_instructions")
 
 
@@ -196,7 +188,7 @@ async def tap_registers(dut):
     failures = await register_checks(env, tap)
     tap_env.cover_event("tck_fast")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_registers")
 
 
@@ -214,7 +206,7 @@ async def tap_slow_clock(dut):
         failures.append("LOAD over the TAP: STATUS %#x" % status)
     tap_env.cover_event("tck_slow")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_slow_clock")
 
 
@@ -260,7 +252,7 @@ async def tap_full_test(dut):
         failures.append("a command went over APB")
     tap_env.cover_event("full_test")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_full_test")
 
 
@@ -315,7 +307,7 @@ async def tap_fail_log(dut):
         failures.append("entry at COUNT reads %r" % beyond)
     tap_env.cover_event("flog_dump")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_fail_log")
 
 
@@ -424,7 +416,7 @@ async def tap_contention(dut):
         failures.append("commands by APB offset %r" % ran)
     tap_env.cover_event("same_cmd")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_contention")
 
 
@@ -524,7 +516,7 @@ async def tap_resets(dut):
     await env.write(REG["CTRL"], 0)
     tap_env.cover_event("rst_then_access")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_resets")
 
 
@@ -560,7 +552,7 @@ async def tap_power_on_request_high(dut):
     if await tap.read(REG["BUDGET"]) != 0x2C5:
         failures.append("TAP read of BUDGET after the write")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_power_on_request_high")
 
 
@@ -612,7 +604,7 @@ async def tap_reset_mid_march(dut):
         failures.append("ERROR %#x after trst_n in mid-march" % error)
     env.log.info("%d APB reads during the trst_n pulse", reads)
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_reset_mid_march")
 
 
@@ -643,7 +635,7 @@ async def tap_absent(dut):
         failures.append("TEST on collar 0: %s" % STATUS_NAME[await env.mem_status(0)])
     tap_env.cover_event("option_absent")
     assert not failures, "\n".join(failures + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_absent")
 
 
@@ -687,7 +679,7 @@ async def tap_rrf_cmd_beyond_memory(dut):
                  limits.accepts, limits.refusals)
     assert limits.accepts and limits.refusals
     assert not failures, "\n".join(failures[:20] + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_rrf_cmd_beyond_memory")
 
 

@@ -9,12 +9,12 @@ from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge
 
 import hmb_env
 import scoreboard
-from hmb_env import (ERR_CMD, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL, ID_VALUE,
+from hmb_env import (ERR_CMD, ERR_LOAD, ERR_WEIGHT, FAIL, ID_VALUE,
                      IRREPARABLE, NOT_TESTED, OPC, PASS, REG, REPAIRED,
                      SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
                      ST_RRF_READY, STATUS_NAME, TESTING, Env, Repair,
                      check_cover, compare_ops, expand, expected_result, fault,
-                     program_of)
+                     final_checks, powered, program_of)
 from hmb_model.fuse import RepairWord, empty_file
 
 WATCHDOG_US = 2000
@@ -24,21 +24,6 @@ FULL_DEPTH = 7
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    """Checks that hold after every test."""
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    error = await env.read(REG["ERROR"])
-    assert not error & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def cells_text(cells):
     return ", ".join("(%d,%d)" % cell for cell in sorted(cells))
 
