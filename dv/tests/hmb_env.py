@@ -678,6 +678,10 @@ SIM_ARGS = [
     "-Wno-TIMESCALEMOD",
 ]
 
+# An elaboration-time $error or $fatal is only a warning under -Wno-fatal,
+# so every model build turns those two back into errors.
+ELAB_ERRORS = ["-Werror-USERERROR", "-Werror-USERFATAL"]
+
 # Line and cover point coverage of the testbench top. Every top-level run
 # writes its own coverage.dat, which make coverage merges, so the regression
 # models are the coverage models. HMB_COVERAGE=0 builds them without it.
@@ -857,7 +861,7 @@ def _model(toplevel, sources, file_lists, parameters, args, public, timescale, c
         sources=[_portable(source) for source in sources],
         file_lists=[_portable(item) for item in file_lists],
         parameters=sorted((name, str(value)) for name, value in kept.items()),
-        args=list(SIM_ARGS if args is None else args),
+        args=list(SIM_ARGS if args is None else args) + ELAB_ERRORS,
         public=bool(public),
         timescale=list(timescale) if timescale else None,
         verilator=VERILATOR_OPT,
