@@ -687,6 +687,7 @@ ELAB_ERRORS = ["-Werror-USERERROR", "-Werror-USERFATAL"]
 # models are the coverage models. HMB_COVERAGE=0 builds them without it.
 COVERAGE = os.environ.get("HMB_COVERAGE", "1") != "0"
 COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+COVERAGE_CONTROL = "dv/coverage/coverage.vlt"
 
 # Verilator and C++ levels, lowered for mutant runs
 VERILATOR_OPT = os.environ.get("HMB_VERILATOR_OPT", "-O2")
@@ -1016,6 +1017,7 @@ def sim_build(name, toplevel, sources, file_lists=(), parameters=None, args=None
         # file. Public access to every design net slows the model down.
         controls = ["dv/tb/hmb_tb_top.vlt"]
         if COVERAGE and name not in UNCOVERED_BUILDS:
+            controls.append(COVERAGE_CONTROL)
             args = list(SIM_ARGS if args is None else args)
             args += [item for item in COVERAGE_ARGS if item not in args]
     sources = [source for source in sources if pathlib.Path(source).suffix == ".vlt"] + \
