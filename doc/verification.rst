@@ -1323,15 +1323,26 @@ and the files they serve are listed in section 1.
 A model is rebuilt when its build options or the content of a file that
 Verilator read have changed, and only the C++ files that the change reached
 are compiled again (section 8.3). Regression models are built at Verilator
-``-O2`` with the C++ compiler at ``-O1``. Where ccache is installed, every
-object goes through it (``build/ccache`` unless ``CCACHE_DIR`` is set), so
-the Verilator runtime files are compiled once for all models.
+``-O2`` with the C++ compiler at ``-O1``, and the option-off builds, which
+run a few short tests, at ``-O0``. Where ccache is installed, every object
+goes through it (``build/ccache`` unless ``CCACHE_DIR`` is set), so the
+Verilator runtime files are compiled once for all models.
+
+Every model is built with ``-Werror-USERERROR`` and ``-Werror-USERFATAL``.
+The builds pass ``-Wno-fatal``, under which Verilator reports an
+elaboration-time ``$error`` or ``$fatal`` of a parameter guard as a warning
+and builds the model anyway, so these two flags make such a guard stop the
+build.
 
 Every model of the testbench top is built with line coverage
 (``--coverage-line``) and user cover points (``--coverage-user``), and each
 top-level run writes its ``coverage.dat`` beside its log, so the regression
-models are also the coverage models (section 10). ``HMB_COVERAGE=0`` builds
-them without coverage. Unit bench models carry no coverage.
+models are also the coverage models (section 10). The bound checkers
+(``rtl/*/hmb_*_sva.sv``) and the testbench files (``dv/tb/``) are left out
+of the coverage models by ``dv/coverage/coverage.vlt``, because the report
+does not count them and their counters only slow the simulation down.
+``HMB_COVERAGE=0`` builds the models without coverage. Unit bench models
+carry no coverage.
 
 9.2 Test Workers
 ----------------
