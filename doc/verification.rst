@@ -1166,8 +1166,10 @@ own (section 8.3). ``make mutants-text`` runs every row that way.
 Every row test first runs on the mutated copy with selector 0. A test that
 fails there kills nothing, and its rows are not run. Once a test has passed,
 each of its rows runs it with its own selector (``HMB_PLUSARGS``) in run
-folders of its own (``HMB_RUN_TAG``). The test runs under pytest with ``-x``
-and a wall-clock limit (``--timeout``, which ``make mutants`` sets to 3,600 s
+folders of its own (``HMB_RUN_TAG``). The test runs under pytest with ``-x``,
+a unit bench that runs several cocotb tests in one simulator stops at the
+first that fails (``COCOTB_MAX_FAILURES=1``), and the run has a wall-clock
+limit (``--timeout``, which ``make mutants`` sets to 3,600 s
 through ``MUTANT_TIMEOUT`` because the limit also counts the wait for a job
 slot, and ``--baseline-timeout``, 3,600 s, for the selector 0 runs, which
 wait on each other's model builds).

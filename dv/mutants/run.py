@@ -182,6 +182,15 @@ def environment(copy, seed=None, selector=None):
     return env
 
 
+def row_environment(copy, seed=None, selector=None):
+    """The environment of a row's test. A unit bench that runs many cocotb
+    tests in one simulator stops at the first that fails, as pytest -x stops
+    at the first failing item, because one failure already kills the row."""
+    env = environment(copy, seed, selector)
+    env["COCOTB_MAX_FAILURES"] = "1"
+    return env
+
+
 RUNNING = set()
 STOPPING = threading.Event()
 TESTS_DONE = threading.Event()
@@ -300,11 +309,11 @@ def run_one(row, number, switched, textual, args, provers):
     script also gets its proof, queued apart so that it holds no test slot."""
     start = time.time()
     copy = switched
-    env = environment(copy, selector=switch.number(row))
+    env = row_environment(copy, selector=switch.number(row))
     try:
         if textual:
             copy = text_copy(row, number, switched, row["id"])
-            env = environment(copy, seed=switched / "build" / "sim" / "models")
+            env = row_environment(copy, seed=switched / "build" / "sim" / "models")
         status, output = pytest(copy, [row["test"]], args.timeout, env, first_failure=True)
         (WORK / (row["id"] + ".log")).write_text(output)
 
