@@ -1377,6 +1377,63 @@ The flow of the previous release, whose mutant target built a model for
 each row with a kill on record and ran only those rows, took 2,581 s on 8
 CPUs with 15,177 s of CPU time.
 
+9.4 CPU Time
+------------
+
+On two CPUs the run time is set by the CPU time of the targets, so the CPU
+time was measured target by target and cut where no check needed it. The
+measurements below were taken in a checkout with ``/usr/bin/time`` and
+``perf`` on an 8-core machine shared with other builds at a load average of
+11 to 35, so they are coarse. ``make test`` was run with ``HMB_JOBS=3`` and
+an empty object cache each time.
+
+.. list-table:: CPU time measurements
+   :header-rows: 1
+
+   * - Measurement
+     - Run
+     - Before
+     - After
+   * - ``make test``, 268 cases passed
+     - ``make test``
+     - 3,763 s
+     - 3,513 s
+   * - ``test_top[march_c_every_collar]``
+     - one run of the case on the test build model of ``make test``
+     - 14.9 s
+     - 14.2 s
+   * - Row M24, killed
+     - its ``test_seq`` run on the mutated copy of ``dv/mutants/run.py M24``
+     - 46.4 s
+     - 3.6 s
+
+``make coverage`` on the data of the second ``make test`` passed with 99.4%
+of lines (2,983 of 3,001) and 98.5% of branch arms (1,656 of 1,681). It
+excluded 74 lines, fewer than before, because the checkers no longer write
+line records. The changes behind the figures are listed below.
+
+- The bound checkers and the testbench files carry no coverage counters
+  (section 9.1). A top-level run spends 78% to 95% of its CPU time in the
+  model's own evaluation, most of it in the RA1 slices and the collars'
+  read logic, and the counters of the checkers sit in that path. Without
+  them Verilator writes 9% more C++ for the test build, which compiles in
+  about the same time (270 s against 265 s).
+- A mutant row that runs a unit bench stops at the bench's first failing
+  cocotb test (section 8.2). The rows on ``test_seq``, ``test_collar_unit``,
+  ``test_tbus_unit`` and the directed group of ``test_ra_bench`` used to run
+  every test of their bench after the kill.
+
+Several options were measured and not taken. The test build model compiles
+in 265 s at C++ ``-O1`` (90 s of it in the files that Verilator marks as
+run once, which are compiled without optimization)
+and in 493 s at ``-O2``, which runs ``march_c_every_collar`` only 6% faster.
+``-O0`` takes about a third off the optimized files, but the load build,
+the largest model at three times the optimized C++ of the test build, runs
+its two cases for more than 100 s of CPU time each, so it stays at ``-O1``.
+Verilator itself takes 42 s to 52 s on a top-level model. The lint targets
+took 376 s of CPU time when run one at a time (``lint-verilator`` 12 s to
+131 s per build, slang 1 s to 2 s per build).
+
 10. Coverage
 ============
 
