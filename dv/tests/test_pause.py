@@ -9,8 +9,8 @@ from cocotb.triggers import ClockCycles
 import diag_env
 import hmb_env
 import known_issues
-from hmb_env import (ERR_TAG, NOT_TESTED, PASS, REG, ST_BUSY, STATUS_NAME, TESTING,
-                     Env, compare_ops, expand, parse)
+from hmb_env import (NOT_TESTED, PASS, REG, ST_BUSY, STATUS_NAME, TESTING,
+                     compare_ops, expand, final_checks, parse, powered)
 from hmb_model.diag import diag_memories
 from hmb_model.memory import FaultyMemory
 from hmb_model.microcode import Element, encode_program
@@ -34,19 +34,6 @@ UPPER_BIT_WATCH = (1 << 13) + 200
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def status_text(status):
     return STATUS_NAME[status] if status < len(STATUS_NAME) else str(status)
 

@@ -8,9 +8,9 @@ import pytest
 import diag_env
 import hmb_env
 import known_issues
-from hmb_env import (ERR_CMD, ERR_TAG, FAIL, PASS, REG, REPAIRED, ST_LOAD_ERROR,
-                     ST_REPAIR_DONE, STATUS_NAME, Env, compare_ops, expand, fault,
-                     parse, program_of)
+from hmb_env import (ERR_CMD, FAIL, PASS, REG, REPAIRED, ST_LOAD_ERROR,
+                     ST_REPAIR_DONE, STATUS_NAME, compare_ops, expand, fault,
+                     final_checks, parse, powered, program_of)
 from hmb_model.diag import MemoryRun
 from hmb_model.fuse import RepairWord, rrf_write
 from hmb_model.memory import FaultyMemory
@@ -32,19 +32,6 @@ MARCH_C_OPS = 11
 # =============================================================================
 # Shared steps
 # =============================================================================
-async def powered(dut, seed=1):
-    env = Env(dut)
-    await env.start(seed=seed)
-    await env.power_on()
-    return env
-
-
-async def final_checks(env):
-    assert env.sram_errors() == 0, "SRAM model saw a port protocol error"
-    assert not (await env.read(REG["ERROR"])) & ERR_TAG, "ERROR.TAG set"
-    assert await env.read(REG["CNT_TAGERR"]) == 0, "CNT_TAGERR not zero"
-
-
 def status_text(status):
     return STATUS_NAME[status] if status < len(STATUS_NAME) else str(status)
 
