@@ -111,21 +111,28 @@ async def load_diag_faults(env, faults):
 
 
 async def run_diag(env, collars, program, stop_n, on_stop=None, after_start=None,
-                   limit=2_000_000, poll=8):
+                   before_end=None, limit=2_000_000, poll=8, port=None):
     """DIAG with a resume at every stop.
 
     on_stop may act on a stop first and returns "abort" to end the command
     there, or "leave" to return at once (after a reset). after_start runs
-    right after the DIAG write.
+    right after the DIAG write, before_end once the command has ended while
+    the port monitor is still on. port, where given, is an env that routes
+    the setup, DIAG, RESUME, ABORT and log reads over either access port. A
+    RESUME over the TAP completes after the slot has gone on, so STOPPED may
+    be set again by then, but only once the memory has issued past the stop.
     """
+    routed = port is not None
+    port = port if routed else env
+    log_port = port if routed and port.read_budget > 0 else env
     outcome = Outcome()
-    await env.write(FLOG["CTRL"], stop_n)
+    await port.write(FLOG["CTRL"], stop_n)
     if program is not None:
-        await env.load_program(program)
-    await env.enable(collars)
+        await port.load_program(program)
+    await port.enable(collars)
     env.clear_ops()
     env.monitor_on = True
-    outcome.start = await env.command("DIAG")
+    outcome.start = await port.command("DIAG")
     hmb_env.cover_command(hmb_env.OPC["DIAG"], False)
     if after_start is not None:
         await after_start(env, outcome)
@@ -140,7 +147,7 @@ async def run_diag(env, collars, program, stop_n, on_stop=None, after_start=None
                 outcome.errors.append("%s: STOPPED before any OP" % label)
                 break
             resume = len(env.ops[collar])
-            image = await read_log(env, outcome.errors, label)
+            image = await read_log(log_port, outcome.errors, label)
             stop = Stop(collar, resume, image)
             outcome.stops.append(stop)
             state = await env.mem_status(collar)
@@ -157,21 +164,24 @@ async def run_diag(env, collars, program, stop_n, on_stop=None, after_start=None
                 outcome.errors.append("%s: collar %d issued %d OPs while stopped" % (
                     label, collar, len(env.ops[collar]) - resume))
             if stop.action == "abort":
-                await env.command("ABORT")
+                await port.command("ABORT")
                 hmb_env.cover_command(hmb_env.OPC["ABORT"], True)
                 outcome.aborted = True
                 await env.wait_idle(limit=5000)
                 break
-            stop.resume_cycle = await env.command("RESUME")
+            stop.resume_cycle = await port.command("RESUME")
             hmb_env.cover_command(hmb_env.OPC["RESUME"], True)
             status = await env.status()
-            if status & ST_STOPPED:
+            moved_on = routed and len(env.ops[collar]) != resume
+            if status & ST_STOPPED and not moved_on:
                 outcome.errors.append("%s: STOPPED still set after RESUME" % label)
             continue
         if not status & ST_BUSY:
             break
         assert env.cycle - outcome.start < limit, "DIAG still busy after %d cycles" % limit
         await ClockCycles(env.dut.clk, poll)
+    if before_end is not None:
+        await before_end()
     env.monitor_on = False
     outcome.ops = {cid: list(env.ops[cid]) for cid in range(env.nc)}
     outcome.final = await read_log(env, outcome.errors, "end")

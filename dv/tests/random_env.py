@@ -5,9 +5,9 @@
 import cocotb
 from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 
+import diag_env
 import hmb_env
-from hmb_env import OPC, REG, ST_BUSY, ST_STOPPED, STATUS_NAME, TESTING
-from diag_env import FLOG, Outcome, Stop, read_log, running_collar
+from hmb_env import OPC, REG
 
 
 # =============================================================================
@@ -343,70 +343,8 @@ async def tap_result(tap, scans=20):
 # =============================================================================
 async def run_diag_routed(port, collars, program, stop_n, on_stop=None, after_start=None,
                           before_end=None, limit=2_000_000, poll=8):
-    """diag_env.run_diag with the setup, DIAG, RESUME and ABORT written over
-    the port given (a Routed env). A RESUME over the TAP completes after the
-    slot has gone on, so STOPPED may be set again by then, but only once the
-    memory has issued past the stop. before_end runs while the port monitor
-    is still on, once the command has ended."""
-    env = port._env
-    outcome = Outcome()
-    await port.write(FLOG["CTRL"], stop_n)
-    if program is not None:
-        await port.load_program(program)
-    await port.enable(collars)
-    env.clear_ops()
-    env.monitor_on = True
-    outcome.start = await port.command("DIAG")
-    hmb_env.cover_command(OPC["DIAG"], False)
-    if after_start is not None:
-        await after_start(env, outcome)
-    while True:
-        status = await env.status()
-        if status & ST_STOPPED:
-            label = "stop %d" % len(outcome.stops)
-            if not status & ST_BUSY:
-                outcome.errors.append("%s: STATUS %#x, STOPPED without BUSY" % (label, status))
-            collar = running_collar(env, collars)
-            if collar is None:
-                outcome.errors.append("%s: STOPPED before any OP" % label)
-                break
-            resume = len(env.ops[collar])
-            image = await read_log(port if port.read_budget > 0 else env, outcome.errors,
-                                   label)
-            stop = Stop(collar, resume, image)
-            outcome.stops.append(stop)
-            state = await env.mem_status(collar)
-            if state != TESTING:
-                outcome.errors.append("%s: collar %d status %s while stopped" % (
-                    label, collar, STATUS_NAME[state] if state < 7 else state))
-            if on_stop is not None:
-                stop.action = await on_stop(env, outcome, stop) or "resume"
-            if stop.action == "leave":
-                env.monitor_on = False
-                outcome.ops = {cid: list(env.ops[cid]) for cid in range(env.nc)}
-                return outcome
-            if len(env.ops[collar]) != resume:
-                outcome.errors.append("%s: collar %d issued %d OPs while stopped" % (
-                    label, collar, len(env.ops[collar]) - resume))
-            if stop.action == "abort":
-                await port.command("ABORT")
-                hmb_env.cover_command(OPC["ABORT"], True)
-                outcome.aborted = True
-                await env.wait_idle(limit=5000)
-                break
-            stop.resume_cycle = await port.command("RESUME")
-            hmb_env.cover_command(OPC["RESUME"], True)
-            status = await env.status()
-            if status & ST_STOPPED and len(env.ops[collar]) == resume:
-                outcome.errors.append("%s: STOPPED still set after RESUME" % label)
-            continue
-        if not status & ST_BUSY:
-            break
-        assert env.cycle - outcome.start < limit, "DIAG still busy after %d cycles" % limit
-        await ClockCycles(env.dut.clk, poll)
-    if before_end is not None:
-        await before_end()
-    env.monitor_on = False
-    outcome.ops = {cid: list(env.ops[cid]) for cid in range(env.nc)}
-    outcome.final = await read_log(env, outcome.errors, "end")
-    return outcome
+    """diag_env.run_diag with its port accesses routed over the port given
+    (a Routed env)."""
+    return await diag_env.run_diag(port._env, collars, program, stop_n, on_stop=on_stop,
+                                   after_start=after_start, before_end=before_end,
+                                   limit=limit, poll=poll, port=port)
