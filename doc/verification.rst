@@ -1367,8 +1367,13 @@ Every target is stopped after 90 minutes.
 A clean-clone run of this release took 1,126 s on 8 CPUs, with 6,520 s of
 CPU time (lint 343 s, elab 193 s, formal 61 s, test 1,065 s, coverage 38 s
 after test, mutants 818 s), on a machine that also ran a synthesis timing
-step and small layout runs at a lower priority. The two-CPU run was not
-repeated for this release. The previous release's clean-clone run on two CPUs
+step and small layout runs at a lower priority. After the changes of
+section 9.4, a clean-clone run with an empty HOME on two CPUs
+(``taskset -c 0,1``, ``HMB_JOBS=2``, ``nice -n 10``) took 3,636 s with
+6,212 s of CPU time (lint 610 s, elab 628 s and formal 45 s in series, test
+3,572 s, coverage 30 s, mutants 3,227 s) and passed all 275 checks, on the
+same machine shared with other builds at a load average of 11 to 22. The
+previous release's clean-clone run on two CPUs
 (``taskset -c 0,1``) took 4,659 s with 9,189 s of CPU time (lint 538 s, elab
 697 s and formal 53 s in series, test 4,598 s, coverage 41 s, mutants
 3,491 s).
