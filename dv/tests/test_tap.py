@@ -241,7 +241,7 @@ async def tap_microcode_readback(dut):
         if got != words[addr]:
             failures.append("%#05x reads %#010x over APB, wrote %#010x" % (addr, got, words[addr]))
     assert not failures, "\n".join(failures[:20] + tap.violations)
-    await final_checks(env, tap)
+    await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_microcode_readback")
 
 
