@@ -159,9 +159,14 @@ The findings and their status are listed in the table below.
      - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
      - Medium
      - Before placement the clocks are ideal and every ``clk`` register captures on the rising edge, so ``syn/timing.tcl`` replaces the input delays of the SDC by the equivalent maximum delay from the ports (1,458 ps on ``clk``). Ports that another constraint names, and clocks with falling-edge registers, keep their input delays. The layout flow keeps the SDC as it is.
-     - ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: timing step 402 s, worst slack +1,126.8 ps and register-to-register +1,419.0 ps as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr``: the same timing report with and without the conversion.
+     - ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: timing step 402 s, worst slack +1,126.8 ps and register-to-register +1,419.0 ps as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr``: the same timing report with and without the conversion. ``make synth-full``: timing step 577 s at 7.92 GB, worst slack +340.2 ps, no failing endpoint.
    * - R-28
      - In the full build every last-hop stage, leaf merge register and branch stage of the test bus carried the whole 144-bit fail word and the collar ID, although most memories are 16 to 72 bits wide and a collar's ID is fixed by its position. The test bus took 140,272 flops, 122,832 of them fail word registers, and 88,997 um2, more than the 256 collars together.
      - Medium
      - A collar's last-hop stages hold its valid, last and tag bits and its own memory width. The leaf puts the collar ID on the word where it enters the merge, and the merge, branch, group and root registers hold the widest memory they serve. The fail lane carries the same word in the same cycle. ``a_fail_in_width`` checks that a collar's word carries its own ID and no bit above its width.
-     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 130,952 flops and 69,453 um2, timing not finished (``doc/physical.rst``, section 4.4).
+     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 130,952 flops and 69,453 um2, timing not finished (``doc/physical.rst``, section 4.8). ``make synth-full``: the test bus at 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
+   * - R-29
+     - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
+     - Medium
+     - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
+     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. ``make pnr PNR_UNIT=ra2``: no global routing overflow at 30%, detailed routing at 1,093 violations after three passes and 8.6 GB when it was stopped. ``make pnr PNR_UNIT=ra1_0``: killed at 7.4 GB in the first detailed routing pass beside the RA2 run. Neither has reached the end.

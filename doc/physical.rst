@@ -929,8 +929,10 @@ first worst-slack search.
      - +1,419 ps
      - +1,419.0 ps
 
-The whole full build has not been timed since, because its netlist step
-takes about 90 minutes.
+``make synth-full`` on the RTL after the area changes of sections 4.4, 4.5
+and 4.8 then timed the whole full build for the first time. Its timing step
+took 577 s at 7.92 GB peak for 1,354,411 cells, with a worst setup slack of
++340.2 ps and no failing endpoint.
 
 4.7 Top-level glue
 ------------------
@@ -955,8 +957,8 @@ Without the buffers the pnr build lost 6,244 cells in ``make synth-pnr``,
 because the units also drop the buffers of their own constant and
 pass-through port bits. The figures are listed below. The flops are
 unchanged, and the worst path of the APB address into the sequencer is one
-buffer shorter. The full build has not been synthesized since. By the same
-mapping its top level keeps only its two tie cells. ``make gls`` passed on
+buffer shorter. In the full build's ``make synth-full`` after the change its
+top level kept only its two tie cells. ``make gls`` passed on
 the pnr netlists with and without the buffers, with power-on done after 305
 cycles and 1,676 cycles in all in both.
 
@@ -1050,8 +1052,10 @@ Every leaf of the full build serves one 144-bit memory, so the leaf merge
 registers and branch stages keep the full width. In the netlist after the
 change they hold 91,700 of the 130,952 flops, and the last-hop stages 16,200.
 The synthesis of the full unit took 2,206 s at 1.93 GB peak on the shared
-machine. Its timing step was stopped before it finished, so the full build
-has no slack figure after the change.
+machine. Its timing step was stopped before it finished. In the whole full
+build of ``make synth-full`` after the change the test bus held 316,849
+cells, 130,910 flops and 69,362 um2, and its worst register path kept
++1,390 ps.
 
 The test bus has not been laid out again since the change. Its layout
 wrapper keeps the full ``fail_t`` hop ports, so the collar ID and the bits

@@ -1420,19 +1420,21 @@ At its end ``.ci/run`` prints the exit status and time of every target, its
 wall time, the CPUs it saw and the CPU time of every process it waited for.
 Every target is stopped after 90 minutes.
 
-A clean-clone run of this release took 1,126 s on 8 CPUs, with 6,520 s of
-CPU time (lint 343 s, elab 193 s, formal 61 s, test 1,065 s, coverage 38 s
-after test, mutants 818 s), on a machine that also ran a synthesis timing
-step and small layout runs at a lower priority. After the changes of
-section 9.4, a clean-clone run with an empty HOME on two CPUs
-(``taskset -c 0,1``, ``HMB_JOBS=2``, ``nice -n 10``) took 3,636 s with
-6,212 s of CPU time (lint 610 s, elab 628 s and formal 45 s in series, test
-3,572 s, coverage 30 s, mutants 3,227 s) and passed all 275 checks, on the
-same machine shared with other builds at a load average of 11 to 22. The
-previous release's clean-clone run on two CPUs
-(``taskset -c 0,1``) took 4,659 s with 9,189 s of CPU time (lint 538 s, elab
-697 s and formal 53 s in series, test 4,598 s, coverage 41 s, mutants
-3,491 s).
+A clean-clone run of this release with an empty HOME took 933 s on 8 CPUs,
+with 5,924 s of CPU time (lint 157 s, elab 273 s, formal 58 s, test 880 s,
+coverage 34 s after test, mutants 747 s), on a machine that also ran the
+full build's synthesis timing step and a soak run at a lower priority. A
+clean-clone run with an empty HOME on two CPUs (``taskset -c 0,1``,
+``HMB_JOBS=2``, ``nice -n 10``) took 3,636 s with 6,212 s of CPU time (lint
+610 s, elab 628 s and formal 45 s in series, test 3,572 s, coverage 30 s,
+mutants 3,227 s) and passed all 275 checks of its tree, on the same machine
+shared with other builds at a load average of 11 to 22. That tree had the
+changes of section 9.4 but not yet the pause and small-memory tests, the
+random regression's new stimulus or mutant rows M72 to M87, and this
+release's whole tree has not been run on two CPUs. The previous release's
+clean-clone run on two CPUs (``taskset -c 0,1``) took 4,659 s with 9,189 s
+of CPU time (lint 538 s, elab 697 s and formal 53 s in series, test
+4,598 s, coverage 41 s, mutants 3,491 s).
 
 The flow of the previous release, whose mutant target built a model for
 each row with a kill on record and ran only those rows, took 2,581 s on 8
