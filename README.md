@@ -38,8 +38,9 @@ The items below are implemented in RTL and exercised by the top-level tests.
   budget) is picked from ENABLE in a five-stage pipeline, with the spare
   counts of every collar kept in flops beside the repair register file, and
   starts on one cycle.
-- Address generators for non-power-of-two row counts up to 16K words, with
-  row and column scrambling from the descriptor table.
+- Address generators for any row count, from a one-word memory up to 16K
+  words, with row and column scrambling from the descriptor table. The test
+  build carries a one-row, a one-word and a four-IO memory.
 - Collars with read latency 1 to 3, test bus distance 0 to 6, tag-based fail
   attribution through a 64-entry history, one module per memory geometry with
   the collar ID on an input tied at the top, row and column repair applied in
@@ -129,51 +130,62 @@ The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The `make test` figures come from
 the clean-clone `.ci/run` of the verification results below, with the RTL of
 this release. The `make test-load` figures come from its run on the RTL of
-this release.
+this release (5 passed in 370 s with two jobs, model build included, on a
+shared machine).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
-| March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 16 to 16K words) | at most 16 cycles | One memory: 8 to 15 over the 16 collars, 15 worst (collar 11, distance 6, read latency 3, ENABLE written last), 14 on the 16K-word collar. Eight memories started by one REPAIR: 6 + d, 12 worst. Eight memories at distance 3 to 6 with ENABLE written right before CMD: 9 + d, 15 worst. All 21 pairs of the sweep build: 8 to 15, 15 worst (distance 6, read latency 2, ENABLE written last) | `make test` (`test_top[march_c_every_collar]`, `[march_c_full_depth]`, `test_stress[every_read_fails]`, `[worst_pairs_enable_last]`), `make test-load` (`test_pairs[march_c_pairs]`) |
-| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 283 cycles worst, 15 memories at the top level; 27 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
+| March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 1 to 16K words) | at most 16 cycles | One memory: 8 to 15 over the 16 collars, 15 worst (collar 11, distance 6, read latency 3, ENABLE written last), 14 on the 16K-word collar, 11 on the one-word collar. Eight memories started by one REPAIR: 6 + d, 12 worst. Eight memories at distance 3 to 6 with ENABLE written right before CMD: 9 + d, 15 worst. All 21 pairs of the sweep build: 8 to 15, 15 worst (distance 6, read latency 2, ENABLE written last) | `make test` (`test_top[march_c_every_collar]`, `[march_c_full_depth]`, `test_stress[every_read_fails]`, `[worst_pairs_enable_last]`), `make test-load` (`test_pairs[march_c_pairs]`) |
+| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 191 cycles worst, 15 memories at the top level; 26 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
 | Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, also with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse[fuse_power_on_load]`) |
-| Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,318 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
+| Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,394 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
 | First FUSE_PROG pulse after the CMD write, 256 collars | at most NC + 11 cycles (interface specification 12.4), 267 here | 155 cycles for the spare of collar 0x93 on each of the 15 cuts | `make test-load` (`test_fuse_cut`) |
 
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone with an empty HOME
-on an 8-core machine, which also ran a synthesis timing step and two small
-layout runs at a lower priority.
+on an 8-core machine, which also ran the full build's synthesis timing step
+and a soak run at a lower priority.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 343 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 193 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 61 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests and model tests | 268 pass, no known failure, 1,065 s | `make test` |
-| Line and branch coverage from the regression's own models | 98.9% of lines, 97.9% of branch arms merged per source line in the CI run; 99.4% and 98.5% from the same run data after the distribution's elaboration-time width function was excluded (below); 80.4% of branch arms summed per module version and model (`build/coverage/versions.txt`); every cover point bin hit | `make coverage` |
-| Mutants, the whole table | 66 rows: 56 killed, 9 proved equivalent by eqy, 1 waived, none open, 818 s | `make mutants` |
-| CI wall time, all six targets in parallel | 1,126 s (CPU time 6,520 s), 275 passed | `bash .ci/run` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 157 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 273 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 58 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests and model tests | 280 pass, no known failure, 880 s | `make test` |
+| Line and branch coverage from the regression's own models | 99.1% of lines, 98.3% of branch arms merged per source line, 74 lines excluded with their reasons; every cover point bin hit | `make coverage` |
+| Mutants, the whole table | 80 rows: 68 killed, 11 proved equivalent by eqy, 1 waived, none open, 747 s | `make mutants` |
+| CI wall time, all six targets in parallel | 933 s (CPU time 5,924 s), 287 passed | `bash .ci/run` |
 
-The CI run's coverage counted the lines of `widest_image` in the chain
-streamer of the distribution, a function that only sets a localparam and so
-never runs in simulation. Its exclusion, with that reason, was added to
-`dv/coverage/exclusions.txt` after the run, and `make coverage` on the run's
-data then gave the second figures above. The two-CPU time of the previous
-release (4,659 s, `taskset -c 0,1`) was not measured again.
+A clean-clone run on two CPUs (`taskset -c 0,1`, `HMB_JOBS=2`) took 3,636 s
+with 6,212 s of CPU time and passed all 275 checks of its tree, on the tree
+before the pause and small-memory tests, the random regression's new
+stimulus and mutant rows M72 to M87 were added. The run above used 5,924 s
+of CPU time for the whole of this release, so its two-CPU time is expected
+to stay well within 90 minutes, but it was not measured on this release's
+tree (`doc/verification.rst`, section 9.3).
 
-The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 66
+The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 80
 rows, each run by `make mutants` from one mutated copy in which every row sits
 behind a runtime selector, so that each test model is built once. In the CI
-run above it killed 56 rows, proved 9 equivalent with eqy and left M35 as the
-only waived row, with no row open or without a verdict. Rows M64 to M71 were
-drawn on the lines that this release's area work changed in the sequencer's
-step tables, the collar and the distribution.
+run above it killed 68 rows, proved 11 equivalent with eqy and left M35 as the
+only waived row, with no row open or without a verdict. Rows M72 to M87 were
+drawn on the lines that this release changed in the address generator, the
+scheduler's pick stage, RA1, RA2, the sequencer, the register file and the
+test bus, and M30 left the table because this release's RA2 cut removed its
+line.
 
-`make -j4 soak` ran the random regression on seeds 101 to 132 on this
-release's RTL, four seeds at a time: all 32 passed, 29 to 105 s each, in
-about 7 minutes with the model build.
+`make -j2 soak` ran the random regression on seeds 101 to 132 on this
+release's RTL and tests, two seeds at a time beside other runs: all 32
+passed, 36 to 206 s each, in about 23 minutes. The regression now adds
+functional-port traffic beside every command, TAP traffic for microcode,
+counter reads, repair register file writes and DIAG with its RESUMEs, APB
+and TAP writes to one register at once, `trst_n` and `rst_n` with a TAP
+write pending, stuck fuse bits under FUSE_PROG, and, after an ABORT that
+drops spares, the spare order that the chain loads show for every later
+march. Soak seeds also draw the 16K-word collar, programs of up to 16
+elements and DIAG of every memory.
 
 ## Synthesis
 
@@ -185,141 +197,120 @@ timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
 pnr half of `make synth`) on the RTL of this release, on a machine shared
-with other builds and layout runs.
+with other builds, layout runs and the CI run.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 166,951 |
-| Flops | 21,149 |
+| Cells | 144,427 |
+| Flops | 19,613 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 23,986 um2 |
-| Worst setup slack | +480 ps, no failing endpoint |
-| Worst paths | the APB address register to the microcode operation flags of slot 0, 35 cells deep |
-| Run time, peak memory | 586 s in all (netlist 534 s at 0.69 GB, timing 34 s at 1.01 GB, units 18 s at 1.49 GB) |
+| Area | 21,488 um2 |
+| Worst setup slack | +516.1 ps, no failing endpoint |
+| Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
+| Run time, peak memory | netlist 2,026 s at 0.85 GB, timing 33 s at 0.94 GB, units 16 s at 1.33 GB |
 
-The sequencer's walker tables, the collar and the distribution were audited
-against the flow's per-unit report and cut where neither function nor timing
-needed the logic (`doc/physical.rst`, sections 4.1 to 4.3). The step tables
-of the sequencer looked up the loop target, successor, class and loop count
-of every branch destination through 32 full 16-way multiplexers, and now take
-them from a scan chain over the element positions. The collar carried the
-whole test word, the row spare and the spare IO lanes through its command and
-port registers, and now carries the two polarities of the even and odd IOs
-and forms the word and the spare lanes after the port register. The
-distribution kept a stored CRC beside the image CRC and buffered whole file
-words, and now keeps the image CRC and only the spare and address bits that
-each chain streams. The repair register file words moved to macros in the
-previous release. The cells, flops and area of each unit before (the
-previous release's RTL) and after (this release's RTL) are given below, both
-from `make synth-pnr`.
+This release audited RA1 and RA2 for area (`doc/physical.rst`, sections 4.4
+and 4.5), sized the fail return of the test bus to the memory widths of its
+collars (section 4.8), registered the microcode store readback in the
+sequencer (section 3.5), and left out the buffers that the flow put on every
+constant output bit of the whole design (section 4.7). In RA1 the pair bits
+take an OR over the ports instead of a priority multiplexer, and the publish
+stage takes its holes from the insert targets. RA2's evaluators keep only
+their best ordering, which the emitter replays, and its state copy keeps the
+row and IO bits of the widest memory of the build. The cells, flops and area
+of each unit before (the previous release's RTL) and after (this release's
+RTL) are given below, both from `make synth-pnr`.
 
 | Unit | Cells before | Cells after | Flops before | Flops after | Area before (um2) | Area after (um2) | Worst register path slack after |
 |---|---|---|---|---|---|---|---|
-| collars | 21,695 | 20,909 | 2,664 | 2,201 | 2,820 | 2,625 | +1,444 ps |
-| test bus | 5,710 | 5,467 | 3,080 | 2,900 | 1,399 | 1,324 | +1,579 ps |
-| scheduler | 6,675 | 6,539 | 958 | 958 | 866 | 852 | +914 ps |
-| sequencer, generators | 38,108 | 25,931 | 2,740 | 2,718 | 4,696 | 3,631 | +887 ps |
-| RA1 slice 0 | 29,100 | 28,770 | 2,888 | 2,888 | 3,800 | 3,769 | +829 ps |
-| RA1 slice 1 | 29,221 | 29,221 | 2,888 | 2,888 | 3,802 | 3,802 | +819 ps |
-| RA2 | 29,775 | 29,775 | 3,251 | 3,251 | 4,122 | 4,122 | +1,087 ps |
-| repair register file | 1,627 | 1,624 | 255 | 255 | 467 | 470 | +992 ps |
-| distribution | 11,460 | 7,111 | 2,212 | 1,316 | 1,626 | 1,007 | +974 ps |
-| access | 4,531 | 4,531 | 571 | 571 | 583 | 583 | +480 ps |
-| fuse | 6,122 | 6,122 | 1,153 | 1,153 | 882 | 882 | +1,086 ps |
-| fail log | 500 | 500 | 50 | 50 | 886 | 886 | +1,405 ps |
-| top level | 451 | 451 | 0 | 0 | 33 | 33 | |
-| sum | 184,975 | 166,951 | 22,710 | 21,149 | 25,980 | 23,986 | |
+| collars | 20,909 | 17,981 | 2,201 | 2,201 | 2,625 | 2,414 | +1,440 ps |
+| test bus | 5,467 | 4,928 | 2,900 | 2,858 | 1,324 | 1,270 | +1,594 ps |
+| scheduler | 6,539 | 5,436 | 958 | 958 | 852 | 774 | +890 ps |
+| sequencer, generators | 25,931 | 25,753 | 2,718 | 2,741 | 3,631 | 3,619 | +1,046 ps |
+| RA1 slice 0 | 28,770 | 24,444 | 2,888 | 2,801 | 3,769 | 3,381 | +853 ps |
+| RA1 slice 1 | 29,221 | 24,572 | 2,888 | 2,801 | 3,802 | 3,377 | +875 ps |
+| RA2 | 29,775 | 22,558 | 3,251 | 1,863 | 4,122 | 2,904 | +1,093 ps |
+| repair register file | 1,624 | 1,080 | 255 | 255 | 470 | 427 | +999 ps |
+| distribution | 7,111 | 6,933 | 1,316 | 1,316 | 1,007 | 996 | +981 ps |
+| access | 4,531 | 4,188 | 571 | 616 | 583 | 562 | +904 ps |
+| fuse | 6,122 | 6,052 | 1,153 | 1,153 | 882 | 880 | +1,007 ps |
+| fail log | 500 | 500 | 50 | 50 | 886 | 886 | +1,404 ps |
+| top level | 451 | 2 | 0 | 0 | 33 | 0.1 | |
+| sum | 166,951 | 144,427 | 21,149 | 19,613 | 23,986 | 21,488 | |
 
-The RTL of the test bus, the scheduler and RA1 slice 0 is the same in both
-runs, and their figures moved with synthesis alone. The cause of the test
-bus's 180 fewer flops was not traced. The netlist step took 534 s in this
-run and 4,040 s in the previous one, which shared the machine with more
-jobs. The cause of that difference was not traced either.
-
-The test bus fail return was then sized to the memory widths of its collars
-(`doc/physical.rst`, section 4.4). `make synth-pnr` on that RTL gave 165,547
-cells, 20,925 flops, 23,762 um2 and +516 ps of worst setup slack, with the
-test bus at 5,417 cells, 2,858 flops and 1,306.9 um2 and each RA1 slice at
-2,801 flops. The tables above are from the RTL before that change.
+The constant output buffers alone took 6,244 cells, measured by
+`make synth-pnr` on the previous release's RTL with and without them
+(166,951 and 160,707 cells). They are spread over the units that drive
+constant bits, and the layout units keep them. Each RA1 slice lost 87 flops
+because the fail lane bits above the widest memory of the pnr build are now
+constant.
 
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
-(256 collars, 8 slots) whole on the RTL at the start of this release's area
-work, that is before the sequencer, collar and distribution cuts above. Its
-netlist step took 5,436 s at 4.34 GB peak. Its timing step, a static timing
-run over the whole netlist, had not finished after more than two hours when
-this release closed, so the full build has no whole-build slack figure. The
-unit step, run by hand on the same netlist with the recipe's command, took
-109 s at 8.57 GB and gave the figures below.
+(256 collars, 8 slots) whole on the RTL of this release and timed it whole,
+with no other layout run beside it but with the CI run and other builds on
+the same machine. The timing step finished for the first time. Before
+placement the clocks are ideal, so `syn/timing.tcl` replaces the SDC's input
+delays with the same setup check as a maximum delay from each port, because
+OpenSTA's search grew with the square of the count of ports that carry an
+input delay (`doc/physical.rst`, section 4.6).
 
 | Figure | full build (256 collars, 8 slots) |
 |---|---|
-| Cells | 1,612,559 |
-| Flops | 241,002 |
+| Cells | 1,354,411 |
+| Flops | 229,670 |
 | Macros | 15 |
-| Area | 230,145 um2 |
+| Collar modules | 22, one for each memory geometry of the 256 collars |
+| Area | 206,307 um2 |
+| Worst setup slack | +340.2 ps, no failing endpoint |
+| Worst paths | the functional write data of a collar to its SRAM port, 10 cells deep |
+| Run time, peak memory | netlist 5,327 s at 4.07 GB, timing 577 s at 7.92 GB, units 102 s at 8.07 GB |
 
-| Unit | Cells | Flops | Area (um2) |
-|---|---|---|---|
-| collars | 752,136 | 59,859 | 90,185 |
-| test bus | 328,119 | 133,604 | 71,397 |
-| scheduler | 72,371 | 6,163 | 8,578 |
-| sequencer, generators | 71,083 | 6,848 | 10,292 |
-| RA1 slices 0 to 7, each | 31,764 to 32,951 | 3,149 | 4,147 to 4,209 |
-| RA2 | 35,467 | 3,388 | 4,790 |
-| repair register file | 8,747 | 1,703 | 2,705 |
-| distribution | 11,455 | 2,218 | 1,630 |
-| access | 6,958 | 819 | 896 |
-| fuse | 6,009 | 1,155 | 875 |
-| fail log | 514 | 53 | 888 |
-| top level | 60,674 | 0 | 4,423 |
+The units of the same netlist are listed below with their worst register
+path. The worst register paths of the RA1 slices, RA2, the repair register
+file, the distribution, the access unit and the fuse controller all end in
+the scheduler, at its slot weight or pick registers.
 
-The units whose logic grows with the collar and slot counts were also
-synthesized and timed one at a time by
-`make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full`. The target takes the
-unit's layout wrapper and the configuration of `make pnr` (`syn/pnr/`), with
-the file list of the chosen build in place of the pnr list, and times the
-netlist with `syn/timing.tcl` as above. Every wrapper port carries the 625 ps
-port delay of the SDC, so a path from an input port to an output port has
-833 ps. The sequencer and distribution rows come from this release's RTL,
-the others from the previous release's RTL, which is the same for those
-units.
+| Unit | Cells | Flops | Area (um2) | Worst register path slack |
+|---|---|---|---|---|
+| collars | 620,054 | 53,095 | 77,982 | +1,296 ps |
+| test bus | 316,849 | 130,910 | 69,362 | +1,390 ps |
+| scheduler | 71,604 | 6,163 | 8,534 | +603 ps |
+| sequencer, generators | 59,051 | 6,865 | 9,241 | +1,055 ps |
+| RA1 slices 0 to 7, each | 28,452 to 28,927 | 3,149 | 3,869 to 3,910 | +514 to +628 ps |
+| RA2 | 27,686 | 2,180 | 3,631 | +520 ps |
+| repair register file | 8,180 | 1,703 | 2,663 | +809 ps |
+| distribution | 7,942 | 1,490 | 1,135 | +766 ps |
+| access | 7,196 | 864 | 915 | +668 ps |
+| fuse | 6,059 | 1,155 | 878 | +1,002 ps |
+| fail log | 505 | 53 | 887 | +1,376 ps |
+| top level | 2 | 0 | 0.1 | |
 
-| Unit | Cells | Flops | Macros | Area (um2) | Worst setup slack | Worst register path slack | Run time, synthesis and timing |
-|---|---|---|---|---|---|---|---|
-| scheduler | 77,401 | 7,021 | 0 | 9,222 | +363 ps | +786 ps | 1,097 s, 90 s |
-| test bus | 462,130 | 140,272 | 0 | 88,997 | +1,127 ps | +1,419 ps | 1,693 s, 4,951 s |
-| sequencer, generators | 59,944 | 7,002 | 8 | 9,377 | +459 ps | +993 ps | 138 s, 18 s |
-| repair register file | 9,269 | 1,705 | 4 | 2,754 | +568 ps | +1,558 ps | 64 s, 19 s |
-| distribution | 8,249 | 1,490 | 0 | 1,155 | +1,057 ps | +1,450 ps | not kept |
-| fuse | 6,123 | 1,155 | 0 | 883 | +874 ps | +1,397 ps | 81 s, 17 s |
+The previous release's netlist, on the RTL before the area work of both
+releases, had 1,612,559 cells, 241,002 flops and 230,145 um2. Its top level
+held 60,674 cells, which were 60,672 buffers on the constant zero bits above
+each collar's memory width on `func_rdata`, `mem_wdata` and `mem_wmask` and
+two tie cells. Whole-design synthesis now leaves those buffers out. In the
+test bus, every collar's last-hop stages now hold only its own memory width,
+and the collar ID is put on the word at its leaf's merge. Every leaf of the
+full build still serves one 144-bit collar, so the leaf merge and branch
+registers stay at full width (the known issues).
 
-After the test bus fail return was sized to the memory widths, the same
-target gave the test bus 318,172 cells, 130,952 flops and 69,453 um2 in
-2,206 s of synthesis. Its timing step was stopped before it finished, so
-the slack figures of the test bus row are from the RTL before that change.
-
-No endpoint of these six units fails at 2.083 ns. The worst path of the
-sequencer is the microcode store readback from `uc_elem` to `uc_rdata`, 9
-cells deep. The budget stage of the first-batch pick, which adds the weights
-of up to eight candidates and compares each running sum with BUDGET in one
-cycle, is the worst register path of the scheduler and keeps 786 ps of slack,
-so it stays a single stage. Most of the test bus flops hold the fail words
-that return on the eight slot lanes through the branch, merge and hop stages
-of the 16 leaves. The timing step of the test bus took 82 minutes, most of it
-in the arrival search from the wrapper's 41,186 input ports.
-
-The collars, the RA1 slices, RA2, the fail log, the access unit and the
-top-level glue of the full build have no timing figure, because the
-whole-build timing step did not finish.
+`make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full` synthesizes and times
+one layout unit of the full build alone. On the test bus of this release it
+gave 318,172 cells, 130,952 flops and 69,453 um2 in 2,206 s of synthesis,
+where the previous release's RTL gave 462,130 cells, 140,272 flops and
+88,997 um2. Its timing step on the previous release's netlist took 4,951 s
+with the SDC's input delays and 402 s with the maximum delays that
+`syn/timing.tcl` now sets, with the same slack.
 
 ## Place and Route
 
 `make pnr` lays out the pnr build unit by unit from one flow configuration
 (`syn/pnr/config.mk`, which includes `syn/config.mk`) and the SDC of
-`make synth` (`syn/hmb_top.sdc`), because the build is about 167,000 cells,
+`make synth` (`syn/hmb_top.sdc`), because the build is about 144,000 cells,
 far past the 40,000 cells that a flat layout on a 24 GB machine allows. The
 units are one RA1 slice each, RA2, the test bus, the scheduler, each of the
 16 collars, the fail log, the sequencer with its generators, the repair register
@@ -335,11 +326,22 @@ because all 16 under one wrapper needed a die at 10% utilization for their
 Once the clock tree exists, a unit's input delays are taken from the
 earliest clock arrival at its registers (`doc/physical.rst`, section 3.3),
 because in the chip every unit input is launched by a register on the same
-clock tree. Every unit below ran with that reference. The test bus ran in
-the previous release, on RTL before its fail return was sized to the memory
-widths, and has not been laid out again. The other
-units ran on this release's RTL, the sequencer, the distribution and the
-collars after their area cuts.
+clock tree. Every unit in the table below ran with that reference, on the
+previous release's RTL and SDC (the test bus on the release before it).
+This release changed the RTL of the sequencer, the access unit, the test
+bus, RA1 and RA2, and added the port-to-port budgets of `doc/physical.rst`
+(section 3.5) to the SDC of the collars, RA1, RA2, the repair register file,
+the scheduler, the fuse controller and the access unit, so none of these
+rows is a figure of this release's RTL.
+
+This release's layout runs were RA1 slice 0 and RA2 on their audited RTL,
+with the SDC before the port-to-port budgets, routed at the same time with
+4 and 3 router threads. Neither reached the end.
+
+| Unit | Global route | Detailed route | Peak memory | Run time to the stop |
+|---|---|---|---|---|
+| RA1 slice 0 | clean | killed by the kernel's out-of-memory handler 30% into the first pass, 3,924 violations open | 7.4 GB | 0:53:17 |
+| RA2 (30% utilization) | no overflow, 16.7% of the routing resources used | passes 1 to 3 ended with 7,536, 1,346 and 1,093 violations, stopped in the fourth pass to leave memory for the CI run | 8.6 GB | about 1:41:00 |
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|
@@ -370,51 +372,57 @@ collars after their area cuts.
 
 The sequencer with its generators reached the end of the flow with every
 net routed and no DRC violation, but missed both checks. Its worst setup
-path (-58.4 ps) is the microcode store readback from the `uc_elem` input to
-the `uc_rdata` output, a path that crosses the unit from port to port. With
-the input delay taken from the clock tree it has 2.083 ns less both port
-delays and the 226 ps clock latency of its launching register, about 607 ps,
-and a 244 ps buffer on the `uc_elem` fan-out takes most of it. Its worst hold
-path (-9.6 ps) is the write address of a tag history macro, whose clock pin
-sits behind five delay buffers of the clock tree. RA1 slice 0, RA1 slice 1
-and RA2 have not been taken to the end (see the known issues).
+path (-58.4 ps) was the microcode store readback from the `uc_elem` input to
+the `uc_rdata` output, a path that crossed the unit from port to port, and
+its worst hold path (-9.6 ps) the write address of a tag history macro,
+whose clock pin sits behind five delay buffers of the clock tree. This
+release registers the readback in the sequencer, so no input-to-output path
+is left in the sequencer or the register file (`syn/port_paths.tcl` on the
+netlist of `make synth-pnr`), and `syn/pnr/hold.tcl` repairs hold at the
+macro clock pins with 25 ps of margin. Neither change has been through a
+layout yet.
 
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. On this release's netlist it passed in 72 s: power-on ended
-268 cycles after reset, and the test ran 1,676 cycles (reset, fuse sense and
+starting at X. On this release's netlist it passed in 68 s: power-on ended
+305 cycles after reset, and the test ran 1,676 cycles (reset, fuse sense and
 load, a March C with a stuck-at fault and a repair on two collars of
 different distances and read latencies, with the RTL test's checks), with
-every checked output known in 1,664 of them. `make gls-generic` passed the
-same test on a flat netlist of Yosys gates in the previous release and was
-not run again. The X trace of `make gls-xcheck`, which plants an X on `pready`
-and follows it back to its flops, stops at a submodule pin of the
-hierarchical netlist and does not run on it.
+every checked output known in 1,664 of them. The previous release's report
+gave 268 power-on cycles, and the netlist of the previous release's RTL with
+and without the constant output buffers gave 305 when run again, so the
+difference is not in this release's RTL. Its cause was not traced.
+`make gls-generic` passed the same test on a flat netlist of Yosys gates in
+an earlier release and was not run again. The X trace of `make gls-xcheck`,
+which plants an X on `pready` and follows it back to its flops, stops at a
+submodule pin of the hierarchical netlist and does not run on it.
 
 ## Known Issues
 
 Each line gives an open item and its reason. A failing test case would be
 listed in `dv/tests/known_issues.py`, run in every `make test` and reported
-there as an expected failure. No case is listed in this release.
+there as an expected failure. No case is listed in this release. This
+release is not release 1.0, because the layout misses below remain.
 
-- The full build's whole-build timing step (`make synth-full`) had not finished after more than two hours when this release closed, on a netlist of 1.6 million cells, so the full build has no whole-build slack figure. `make synth-unit` gives positive slack for the scheduler, the test bus, the sequencer with its generators, the repair register file, the distribution and the fuse controller of the full build. The collars, the RA1 slices, RA2, the fail log, the access unit and the top-level glue of the full build have not been timed. The full build was synthesized on the RTL before this release's area cuts.
-- `make pnr` has not taken every unit through without a miss, after two attempts at each of the units below.
-  - The sequencer with its generators (second attempt, the first stopped in global placement) is routed with no DRC violation but misses setup by 58.4 ps (TNS -385.6 ps) on the port-to-port microcode store readback from `uc_elem` to `uc_rdata`, and hold by 9.6 ps (TNS -59.1 ps) on the write address of a tag history macro.
-  - RA1 slice 1 had no setup or hold violation after global routing in both attempts. Its router was killed when the machine ran out of memory, at 11.5 GB in the first attempt and at 9.3 GB in the second, 70% through the first pass with 7,670 violations open.
-  - RA1 slice 0 (second attempt, on the previous release's RTL) reached detailed routing with no violation after global routing and was stopped there.
-  - RA2 ended global routing with congestion at 40% utilization. At 30% it was clean after global routing and was stopped in detailed routing at 12.8 GB, 30% through the first pass with 4,290 violations open.
-- RA1 and RA2 were not audited for area. At about 29,000 to 30,000 cells each in the pnr build they are the largest units after the collars and the sequencer, and they are the units whose routing did not fit the machine.
-- `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
-- Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker now asserts (`a_start_apart_from_end`) and the fail log proof assumes.
+- `make pnr` has not taken every unit to the end on this release's RTL (Place and Route above).
+  - RA1 slice 0, on its audited RTL, was killed by the out-of-memory handler 30% into the first detailed routing pass at 7.4 GB, with 3,924 violations open, while RA2 was routed beside it. Its earlier attempts stopped in detailed routing too (killed at 11.5 GB and 9.3 GB for RA1 slice 1, stopped by hand for RA1 slice 0). RA1 slice 1 was not run on this RTL.
+  - RA2, on its audited RTL at 30% utilization, had no global routing overflow, and its detailed routing went from 7,536 violations after the first pass to 1,093 after the third. It was stopped in the fourth pass at 8.6 GB to leave memory for the CI run. Its earlier attempts ended global routing with congestion at 40% and were stopped in detailed routing at 12.8 GB.
+  - The sequencer, the access unit and the test bus have not been laid out on this release's RTL. The sequencer's last layout missed setup by 58.4 ps on the store readback port-to-port path, which this release removes, and hold by 9.6 ps on a tag history macro write address, for which this release adds a hold margin at the macro clock pins.
+  - The other units' layouts come from the previous release's RTL and SDC, before the port-to-port budgets.
+- The RA1 units and RA2 need 7 to 9 GB in detailed routing with 3 or 4 router threads, so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
+- The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
+- `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in the previous release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
+- Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
-- The sweep build's model is too slow for the regression, so `make test-load` stays outside CI. It ran on this release's RTL with two jobs on a shared machine: 5 passed in 648 s, model build included.
-- The random regression does not draw the 16K-word collar, caps plans at 9,000 operations and DIAG at four memories, uses at most 7 of the 16 microcode elements, never sends DIAG, RESUME, register reads, RRF writes or microcode loads over the TAP, never accesses over APB and the TAP at once, and has no `trst_n` or `clk` reset during a pending transfer, no stuck fuse bits and no functional-port traffic while a command runs.
-- After an ABORT that drops spares, the random regression compares only the first march when the spare order differs (verification plan, section 4.8).
+- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which the 32 soak seeds hit twice.
+- The cocotbext-jtag driver skips its Run-Test/Idle cycles on every other scan, so two START scans back to back see READY low on every other scan. The tests poll READY or walk the idle cycles themselves.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
 - The pauses that `test_pause` runs to their end use bits 13 and 16 of the pause count, up to 0x12003 cycles. A pause with one of bits 14, 15 or 17 to 31 set is only watched for 8,392 cycles without an OP and then ended by ABORT, because its whole length would take too long to simulate.
-- Verilator reports an elaboration `$error` as a warning in the bench builds, which compile with `-Wno-fatal`, so an elaboration guard of the RTL stops only `make lint` and synthesis. `test_rdist_wide_field` checks the distribution's guard through a lint run.
-- No mutant rows have been drawn on the previous release's changes to `hmb_agen.sv` and `hmb_sched_pick.sv`.
-- Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area. Changing it has not been tried.
+- `test_chain_remap_stimulus` checks that the 16 random chain loads of `test_chain_remap` set every image bit to 0 and to 1, which they do only by the luck of the draw, so a change of the test build's geometries can make it fail without a design fault.
+- Three paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move timing that the interface specification fixes: the repair register file's grant back to each requester, `run_cmd_open` to `run_busy` through the scheduler, and the scheduler's request returning through the register file's grant.
+- In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
+- Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
+- `rtl/access/hmb_csr.sv` holds 675 lines of logic, past the 600-line split of the coding rules.
