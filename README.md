@@ -416,7 +416,7 @@ release is not release 1.0, because the layout misses below remain.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in the previous release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
-- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which the 32 soak seeds hit twice.
+- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which a run of the 32 soak seeds hit twice.
 - The cocotbext-jtag driver skips its Run-Test/Idle cycles on every other scan, so two START scans back to back see READY low on every other scan. The tests poll READY or walk the idle cycles themselves.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
