@@ -510,7 +510,7 @@ module hmb_ra1
       irreparable_q    <= frozen || (active && no_spare);
       final_q          <= final_q || look_last;
       changed_q        <= changed;
-      halt_q           <= frozen;
+      halt_q           <= frozen && slot.abort_stop_en;
 
       must_row_valid_q <= must_row_valid_q | must_row_write;
       must_col_valid_q <= must_col_valid_q | must_col_write;
@@ -560,7 +560,7 @@ module hmb_ra1
   );
 
   assign fault.state[SLOT] = state;
-  assign slot.halt[SLOT]   = halt_q && slot.abort_stop_en;
+  assign slot.halt[SLOT]   = halt_q;
 
   logic unused_inputs;
   assign unused_inputs = ^{fail_in.where.col, fail_in.where.elem, fail_in.where.op,

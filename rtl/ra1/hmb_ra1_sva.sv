@@ -29,6 +29,7 @@ module hmb_ra1_sva
     input logic                                      final_q,
     input logic                                      changed,
     input logic                                      halt_q,
+    input logic                                      abort_stop_en,
     input fault_state_t                              state
 );
 
@@ -190,7 +191,7 @@ module hmb_ra1_sva
   assert property (state.version != $past(state.version) |-> $changed(payload) || $past(start, 2));
 
   a_halt_irreparable :
-  assert property (!$past(start) |-> halt_q == state.irreparable);
+  assert property (!$past(start) |-> halt_q == (state.irreparable && $past(abort_stop_en)));
 
   // ===========================================================================
   // End of memory
@@ -244,5 +245,6 @@ bind hmb_ra1 hmb_ra1_sva #(
     .final_q         (final_q),
     .changed         (changed),
     .halt_q          (halt_q),
+    .abort_stop_en   (slot.abort_stop_en),
     .state           (state)
 );
