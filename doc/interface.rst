@@ -300,7 +300,8 @@ The register map is given in the table below.
      - CTRL
      - RW
      - 0
-     - [0] ABORT_STOP: an early abort stops the march. [1] IRQ_EN.
+     - [0] ABORT_STOP: an early abort stops the march. It applies to early
+       aborts from the third cycle after the write. [1] IRQ_EN.
    * - 0x010
      - STATUS
      - RO
@@ -465,15 +466,20 @@ A write to CMD starts a command. The table below lists the opcodes.
 A command written while STATUS.BUSY is set is ignored and sets ERROR.CMD,
 except ABORT and, while stopped, RESUME. RESUME while not stopped sets
 ERROR.CMD. An unknown or refused opcode also
-sets ERROR.CMD. An ABORT while idle does nothing.
+sets ERROR.CMD. An ABORT while idle does nothing. A command refused at its
+write sets ERROR.CMD two cycles after the write and leaves BUSY as it was.
 
 A command reaches the scheduler only when the sequencer's tables reflect every
 microcode write. A CMD write that follows a UC_OPS or UC_CTRL write by four
 cycles or fewer is therefore held in the register file, for at most four
 cycles. This covers a microcode write over one port followed at once by a
 command over the other. BUSY is set from the cycle after the command write,
-or after the command has been held, until the command ends. At every end
-IRQ.DONE is set. The power-on sequence (11.5) also holds BUSY.
+also while the command is held, until the command ends. At every end IRQ.DONE
+is set, and BUSY falls in that same cycle. A command that is passed on and
+then refused (an unknown opcode, RESUME while not stopped, ABORT while idle)
+holds BUSY for the two cycles after its write, and its ERROR.CMD is set in
+the cycle BUSY falls. The power-on sequence (11.5) also holds BUSY, which
+falls two cycles after the load ends.
 
 5.2 Scheduling
 --------------

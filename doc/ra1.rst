@@ -59,8 +59,8 @@ The slice uses the interface members below, all at index ``SLOT``.
      - Enables ``halt`` (CTRL.ABORT_STOP).
    * - ``slot.halt``
      - out
-     - Memory irreparable and ``abort_stop_en`` set. Low from the cycle after
-       ``start``.
+     - Memory irreparable and ``abort_stop_en`` set, registered with both.
+       Low from the cycle after ``start``.
    * - ``afail.fail``
      - in
      - Fail word (``valid``, ``where.row``, ``bits``) or END marker (``last``).

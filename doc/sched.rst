@@ -77,10 +77,13 @@ given below.
      - ``cmd_err``.
      - ``cmd_err``.
 
-``run.busy`` is also high while ``run.cmd_open`` is, that is while the
-register file holds a command for the microcode tables and in the cycle of
-``run.cmd_valid``. It is therefore STATUS.BUSY and the ``busy`` port in every
-cycle, and a refused command shows busy for its one ``run.cmd_valid`` cycle.
+``run.busy`` is high while the scheduler runs a command and, one cycle late,
+during the power-on sequence. ``run.stopped`` is registered. It rises one
+cycle after the fail log reports the stop and falls in the cycle after a
+RESUME is taken or the run ends. ``slot.abort_stop_en`` is CTRL.ABORT_STOP
+one cycle late. The register file forms STATUS.BUSY and the ``busy`` port from
+``run.busy`` and its own command flags, so no status leaves the scheduler
+before a register.
 ``run.done`` is a one-cycle pulse in the first cycle after the command ends,
 and ``run.busy`` is low in that cycle unless a new command arrives in it.
 ``run.run_cycles`` is the number of cycles from the acceptance cycle to the

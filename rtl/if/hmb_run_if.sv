@@ -7,7 +7,6 @@ interface hmb_run_if;
 
   // register file to scheduler
   logic                                    cmd_valid;
-  logic                                    cmd_open;
   opcode_e                                 cmd;
   logic    [MAX_COLLARS-1:0]               enable;
   logic    [   BUDGET_W-1:0]               budget;
@@ -31,7 +30,6 @@ interface hmb_run_if;
 
   modport csr(
       output cmd_valid,
-      output cmd_open,
       output cmd,
       output enable,
       output budget,
@@ -51,7 +49,6 @@ interface hmb_run_if;
 
   modport sched(
       input cmd_valid,
-      input cmd_open,
       input cmd,
       input enable,
       input budget,

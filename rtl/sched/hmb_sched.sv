@@ -659,15 +659,35 @@ module hmb_sched
     end
   end
 
-  // BUSY also covers a command that the register file still holds, so the
-  // busy port and STATUS.BUSY rise and fall in the same cycle.
-  assign run.busy           = active || power_on || run.cmd_open;
-  assign run.stopped        = stopped;
+  // ===========================================================================
+  // Registered status
+  // ===========================================================================
+  // Status and CTRL.ABORT_STOP leave the scheduler from flops, so no path
+  // crosses it from port to port. STOPPED falls on its own edge at a RESUME
+  // and at the end of the run, and rises one cycle after the log stops.
+  logic power_on_q;
+  logic stopped_q;
+  logic abort_stop_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      power_on_q   <= 1'b1;
+      stopped_q    <= 1'b0;
+      abort_stop_q <= 1'b0;
+    end else begin
+      power_on_q   <= power_on;
+      stopped_q    <= stopped && !accept_resume && !run_end;
+      abort_stop_q <= run.abort_stop_en;
+    end
+  end
+
+  assign run.busy           = active || power_on_q;
+  assign run.stopped        = stopped_q;
   assign run.done           = done;
   assign run.cmd_err        = cmd_err;
   assign run.run_cycles     = run_cycles;
   assign slot.abort         = abort_pulse;
-  assign slot.abort_stop_en = run.abort_stop_en;
+  assign slot.abort_stop_en = abort_stop_q;
   assign load.req           = load_req;
   assign fuse.sense_start   = sense_start;
   assign fuse.prog_start    = prog_start;

@@ -72,7 +72,6 @@ module hmb_ctrl
   hmb_fuse_if fuse ();
   hmb_diag_if diag ();
 
-  assign busy           = run.busy;
 
   // The scheduler prepares RRF words while idle, so a register port access
   // to the file must invalidate them.
@@ -135,6 +134,7 @@ module hmb_ctrl
       .tag_err(afail.err),
       .fuse   (fuse.csr),
       .diag   (diag.csr),
+      .busy   (busy),
       .irq    (irq)
   );
 

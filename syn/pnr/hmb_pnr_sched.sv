@@ -11,7 +11,6 @@ module hmb_pnr_sched
 
     // run command and status
     input  logic                                    run_cmd_valid,
-    input  logic                                    run_cmd_open,
     input  opcode_e                                 run_cmd,
     input  logic    [MAX_COLLARS-1:0]               run_enable,
     input  logic    [   BUDGET_W-1:0]               run_budget,
@@ -91,7 +90,6 @@ module hmb_pnr_sched
 
   // run command and status
   assign run.cmd_valid       = run_cmd_valid;
-  assign run.cmd_open        = run_cmd_open;
   assign run.cmd             = run_cmd;
   assign run.enable          = run_enable;
   assign run.budget          = run_budget;
