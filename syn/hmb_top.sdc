@@ -163,9 +163,6 @@ if { [lsearch -exact $clocks clk] >= 0 } {
   # in the cycle they arrive.
   hmb_port_budget hmb_pnr_collar $logic {hop_cmd repair_done rst_n} {func_busy mem_req mem_we}
 
-  # CTRL.ABORT_STOP gates the early abort halt of an RA1 slice.
-  hmb_port_budget hmb_pnr_ra1 $gate abort_stop_en halt
-
   # RA2 releases a slot in the cycle it takes the slice's final fault state.
   hmb_port_budget hmb_pnr_ra2 $logic fault_state slot_released
 
@@ -173,10 +170,6 @@ if { [lsearch -exact $clocks clk] >= 0 } {
   # four-cycle bound on the register port wait relies on.
   hmb_port_budget hmb_pnr_rrf $logic {req addr} gnt
 
-  # Scheduler status, its register file request and the pass-through of
-  # CTRL.ABORT_STOP follow their inputs in the same cycle.
-  hmb_port_budget hmb_pnr_sched $gate diag_stopped run_stopped
-  hmb_port_budget hmb_pnr_sched $gate {load_busy load_rrf_ready run_cmd_open} run_busy
+  # The scheduler asks for the register file port in the cycle it needs it.
   hmb_port_budget hmb_pnr_sched $logic {load_busy load_rrf_ready run_budget run_rrf_access} rrf_req
-  hmb_port_budget hmb_pnr_sched $gate run_abort_stop_en slot_abort_stop_en
 }

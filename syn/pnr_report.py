@@ -71,6 +71,7 @@ ELAPSED = re.compile(
     r"Peak memory: (\d+)KB\.$"
 )
 DRC_KEY = "detailedroute__route__drc_errors"
+PORT_KEYS = ["port_setup_WC", "port_setup_BC"]
 
 
 class ReportError(Exception):
@@ -94,6 +95,9 @@ def read_signoff(path):
             ended = True
             continue
         fields = line.split()
+        if fields and fields[0] in PORT_KEYS and fields[0] not in values:
+            values[fields[0]] = read_port_path(path, number, line, fields[1:])
+            continue
         if len(fields) != 2 or fields[0] not in SIGNOFF_KEYS or fields[0] in values:
             raise ReportError(f"{path}:{number}: unparsed line '{line}'")
         try:
@@ -102,10 +106,22 @@ def read_signoff(path):
             raise ReportError(f"{path}:{number}: unparsed value '{line}'") from error
     if not ended:
         raise ReportError(f"{path}: no end marker")
-    missing = [key for key in SIGNOFF_KEYS if key not in values]
+    missing = [key for key in SIGNOFF_KEYS + PORT_KEYS if key not in values]
     if missing:
         raise ReportError(f"{path}: missing {', '.join(missing)}")
     return values
+
+
+def read_port_path(path, number, line, fields):
+    """Worst input-to-output path as (slack, from, to), or None without one."""
+    if fields == ["none"]:
+        return None
+    if len(fields) != 3:
+        raise ReportError(f"{path}:{number}: unparsed line '{line}'")
+    try:
+        return (float(fields[0]), fields[1], fields[2])
+    except ValueError as error:
+        raise ReportError(f"{path}:{number}: unparsed value '{line}'") from error
 
 
 StageTime = namedtuple("StageTime", "seconds cpu_seconds peak_kb")
@@ -202,6 +218,8 @@ HEADER = [
     "Hold TNS BC (ps)",
     "Setup WNS BC (ps)",
     "Hold WNS WC (ps)",
+    "Port to port WC (ps)",
+    "Port to port BC (ps)",
     "Util.",
     "Cell area (um2)",
     "Instances",
@@ -217,6 +235,13 @@ def format_time(seconds):
     return f"{hours}:{rest // 60:02d}:{rest % 60:02d}"
 
 
+def format_port_path(worst):
+    if worst is None:
+        return "none"
+    slack, start, end = worst
+    return f"{slack:+,.1f}, {start} to {end}"
+
+
 def format_row(unit, row):
     return [
         UNITS[unit],
@@ -229,6 +254,8 @@ def format_row(unit, row):
         f"{row['hold_tns_BC']:,.1f}",
         f"{row['setup_wns_BC']:+,.1f}",
         f"{row['hold_wns_WC']:+,.1f}",
+        format_port_path(row["port_setup_WC"]),
+        format_port_path(row["port_setup_BC"]),
         f"{100.0 * row['cell_area'] / row['core_area']:.1f}%",
         f"{row['cell_area']:,.1f}",
         f"{int(row['std_cells']):,}",

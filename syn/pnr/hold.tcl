@@ -1,5 +1,5 @@
 # =============================================================================
-# hold.tcl : input clock reference, macro hold margin, buffer cap
+# hold.tcl : input clock reference, port budgets, macro hold margin
 # =============================================================================
 
 # -----------------------------------------------------------------------------
@@ -29,6 +29,7 @@ proc hmb_earliest_sink { clock } {
 
 proc hmb_reference_inputs { } {
   set references [dict create]
+  set arrivals [dict create]
   foreach clock [all_clocks] {
     set name [get_name $clock]
     if { ![get_property $clock is_propagated] } {
@@ -39,6 +40,8 @@ proc hmb_reference_inputs { } {
       error "hmb: no clock arrival at a register of $name"
     }
     dict set references $name [get_full_name $pin]
+    set latest [sta::vertex_worst_arrival_path_rf [lindex [$pin vertices] 0] rise max]
+    dict set arrivals $name [sta::time_sta_ui [$latest arrival]]
     puts "hmb: $name inputs referenced to [get_full_name $pin]\
           ([sta::format_time $arrival 1] ps earliest register clock arrival)"
   }
@@ -47,9 +50,7 @@ proc hmb_reference_inputs { } {
   # flow carries them only in its written SDC.
   set sdc [file join $::env(OBJECTS_DIR) hmb_input_delays.sdc]
   write_sdc -no_timestamp $sdc
-  set handle [open $sdc r]
-  set lines [split [read $handle] "\n"]
-  close $handle
+  set lines [hmb_sdc_lines $sdc]
 
   set pattern {^set_input_delay (\S+) -clock \[get_clocks \{(\S+)\}\] (-min|-max) -add_delay(?: -reference_pin \[get_pins \{\S+\}\])? \[get_ports \{(.+)\}\]$}
   set count 0
@@ -65,6 +66,61 @@ proc hmb_reference_inputs { } {
     incr count
   }
   puts "hmb: $count input delays referenced to the clock tree"
+
+  hmb_reference_port_budgets $lines $arrivals
+}
+
+# Written SDC commands, one a line
+proc hmb_sdc_lines { sdc } {
+  set handle [open $sdc r]
+  set text [read $handle]
+  close $handle
+  regsub -all {\\\n\s*} $text " " text
+  return [split $text "\n"]
+}
+
+# -----------------------------------------------------------------------------
+# Port budgets
+# -----------------------------------------------------------------------------
+# A port-to-port path is launched and captured in the chip by registers of the
+# neighbouring units on the same clock tree. Its input delay now starts at the
+# unit's earliest register clock arrival while its output delay keeps the
+# ideal edge, so each budget of the SDC is widened by the latest arrival at
+# that pin, which is what the setup check charges, and the unit's own clock
+# latency is neither charged to the path nor credited at the slow corner. The
+# budgets are kept as the SDC gave them on the first call, because the written
+# SDC holds the widened values afterwards.
+proc hmb_reference_port_budgets { lines arrivals } {
+  set base [file join $::env(OBJECTS_DIR) hmb_port_budgets.sdc]
+  if { ![file exists $base] } {
+    set handle [open $base w]
+    foreach line $lines {
+      if { [regexp {^set_max_delay .*-from \[.*get_ports.* -to \[.*get_ports} $line] } {
+        puts $handle $line
+      }
+    }
+    close $handle
+  }
+
+  set count 0
+  foreach line [hmb_sdc_lines $base] {
+    if { $line == "" } {
+      continue
+    }
+    if { ![regexp {^set_max_delay (.*) (-?[0-9.]+)$} $line -> paths limit] } {
+      error "hmb: unparsed port budget: $line"
+    }
+    if { ![dict exists $arrivals clk] } {
+      error "hmb: port budget without a clk arrival: $line"
+    }
+    set widened [expr { $limit + [dict get $arrivals clk] }]
+    eval set_max_delay $widened $paths
+    incr count
+  }
+  if { $count > 0 } {
+    puts "hmb: $count port budgets widened by\
+          [format %.1f [dict get $arrivals clk]] ps of clk arrival"
+  }
 }
 
 # -----------------------------------------------------------------------------
@@ -91,7 +147,8 @@ proc hmb_macro_clock_pins { } {
 # -----------------------------------------------------------------------------
 # The flow caps hold buffers at 20% of the instances, which the small units
 # with macros have exceeded, so the cap is raised to HMB_HOLD_BUFFER_PERCENT.
-if { [info procs hmb_flow_repair_timing_helper] == "" } {
+if { [info procs hmb_flow_repair_timing_helper] == ""
+     && [info procs repair_timing_helper] != "" } {
   rename repair_timing_helper hmb_flow_repair_timing_helper
 }
 

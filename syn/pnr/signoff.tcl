@@ -19,6 +19,14 @@ if { ![file exists $spef] } {
 read_spef $spef
 set_propagated_clock [all_clocks]
 
+# The input reference and the port budgets are taken again on the routed
+# clock tree, from the budgets that the repairs saved.
+if { ![file exists [file join $::env(OBJECTS_DIR) hmb_port_budgets.sdc]] } {
+  error "hmb: no saved port budgets, so the repairs never ran"
+}
+source [file join [file dirname [info script]] hold.tcl]
+hmb_reference_inputs
+
 # -----------------------------------------------------------------------------
 # Route completeness
 # -----------------------------------------------------------------------------
@@ -81,6 +89,26 @@ foreach corner {WC BC} {
     set tns [sta::total_negative_slack $min_max -corner $corner]
     puts $handle "${check}_wns_$corner [format %.1f $wns]"
     puts $handle "${check}_tns_$corner [format %.1f $tns]"
+  }
+}
+
+# Worst path from an input to an output, or none
+foreach corner {WC BC} {
+  set worst ""
+  set ends [find_timing_paths -from [all_inputs -no_clocks] -to [all_outputs] \
+              -path_delay max -corner $corner -group_path_count 1 -sort_by_slack]
+  foreach path_end $ends {
+    set slack [get_property $path_end slack]
+    if { $worst == "" || $slack < [lindex $worst 0] } {
+      set worst [list $slack [get_full_name [get_property $path_end startpoint]] \
+                   [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+  if { $worst == "" } {
+    puts $handle "port_setup_$corner none"
+  } else {
+    lassign $worst slack from to
+    puts $handle "port_setup_$corner [format %.1f $slack] $from $to"
   }
 }
 puts $handle "end"
