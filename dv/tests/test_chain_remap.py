@@ -14,7 +14,7 @@ from fuse_env import check_port_remap, expected_repair
 from hmb_env import (ERR_LOAD, FAIL, PASS, REG, ST_BUSY, ST_LOAD_ERROR,
                      ST_REPAIR_DONE, STATUS_NAME, compare_ops, expand, fault,
                      final_checks, powered, program_of)
-from hmb_model.fuse import RepairWord, Spare, chain_image
+from hmb_model.fuse import RepairWord, Spare, chain_image, rrf_write_refused
 from hmb_model.memory import FaultyMemory
 
 WATCHDOG_US = 2000
@@ -97,6 +97,28 @@ def every_address_bit():
                        for _ in range(8)])
 
 
+def alternate_word(desc, parity):
+    """Fields of one parity valid at the last line of the memory shifted right
+    by the spare index, the others not valid at the complement of that line.
+    The complement can lie beyond the memory, so it is only ever loaded into
+    a field that is not valid."""
+    spares = []
+    for slot in range(8):
+        line = (limit_of(desc, slot) - 1) >> (slot % 4)
+        if slot % 2 == parity:
+            spares.append(Spare(valid=True, addr=line))
+        else:
+            spares.append(Spare(valid=False, addr=~line & ADDR_ONES))
+    return RepairWord(spares)
+
+
+def alternate_loads(descs):
+    """Two loads that swap the valid fields and complement every address, so
+    together they set every image bit of every collar once as 1 and once as 0."""
+    return [{cid: alternate_word(desc, parity) for cid, desc in enumerate(descs)}
+            for parity in (0, 1)]
+
+
 def random_word(rng, desc):
     spares = []
     for slot in range(8):
@@ -110,29 +132,31 @@ def random_word(rng, desc):
 
 
 def chain_loads(descs):
-    """File contents of the LOADs: three uniform ones, then random ones until
-    every image bit of every collar has been loaded as 1 and as 0 among them,
-    because a uniform image hides a shift along the chain. Returns the loads
-    and the collars left with an untried bit."""
+    """File contents of the LOADs as (uniform, mixed). The mixed loads are the
+    two alternating ones, then random ones up to MAX_LOADS in all."""
     rng = random.Random("chain-loads")
-    loads = [{cid: every_spare_last(desc) for cid, desc in enumerate(descs)},
-             {cid: every_address_bit() for cid in range(len(descs))},
-             {cid: RepairWord() for cid in range(len(descs))}]
+    uniform = [{cid: every_spare_last(desc) for cid, desc in enumerate(descs)},
+               {cid: every_address_bit() for cid in range(len(descs))},
+               {cid: RepairWord() for cid in range(len(descs))}]
+    mixed = alternate_loads(descs)
+    while len(uniform) + len(mixed) < MAX_LOADS:
+        mixed.append({cid: random_word(rng, desc) for cid, desc in enumerate(descs)})
+    return uniform, mixed
+
+
+def untried(descs, loads):
+    """Collars with an image bit that the loads never set to 1 or never to 0.
+    Pass the mixed loads only, because a uniform image hides a shift along
+    the chain."""
     ones = [0] * len(descs)
     zeros = [0] * len(descs)
-
-    def missing():
-        return [cid for cid, desc in enumerate(descs)
-                if (ones[cid] & zeros[cid]) != (1 << desc.img_len) - 1]
-
-    while missing() and len(loads) < MAX_LOADS:
-        words = {cid: random_word(rng, desc) for cid, desc in enumerate(descs)}
-        loads.append(words)
+    for words in loads:
         for cid, desc in enumerate(descs):
             image = chain_image(desc, words[cid])
             ones[cid] |= image
             zeros[cid] |= ~image & ((1 << desc.img_len) - 1)
-    return loads, missing()
+    return [cid for cid, desc in enumerate(descs)
+            if (ones[cid] & zeros[cid]) != (1 << desc.img_len) - 1]
 
 
 # =============================================================================
@@ -145,8 +169,10 @@ async def chain_every_field(dut):
     env = await powered(dut)
     violations = []
     cocotb.start_soon(watch_blocking(env, violations))
-    loads, missing = chain_loads(env.descs)
+    uniform, mixed = chain_loads(env.descs)
+    missing = untried(env.descs, mixed)
     assert not missing, "chain loads leave image bits of collars %s untried" % missing
+    loads = uniform + mixed
     failures = []
     for number, words in enumerate(loads):
         label = "load %d" % number
@@ -462,12 +488,24 @@ def test_chain_remap(results, testcase):
 
 
 def test_chain_remap_stimulus():
-    """The loads reach every image bit both ways within MAX_LOADS, the remap
-    configurations put every spare index on both edge rows and IOs, and the
-    hidden faults leave MATS+ passing in the model."""
+    """The alternating loads reach every image bit both ways in every build
+    table, while either one alone leaves every collar short. Every load is a
+    file word that RRF_CMD accepts. The remap configurations put every spare
+    index on both edge rows and IOs, and the hidden faults leave MATS+ passing
+    in the model."""
+    for build in hmb_env.BUILDS:
+        descs = hmb_env.build_descriptors(build)
+        uniform, mixed = chain_loads(descs)
+        assert len(uniform) + len(mixed) == MAX_LOADS, build
+        spared = [cid for cid, desc in enumerate(descs) if desc.img_len]
+        for single in alternate_loads(descs):
+            assert untried(descs, [single]) == spared, build
+        assert not untried(descs, alternate_loads(descs)), build
+        assert not untried(descs, mixed), build
+        for number, words in enumerate(uniform + mixed):
+            for cid, desc in enumerate(descs):
+                assert not rrf_write_refused(desc, words[cid].fields), (build, number, cid)
     descs = hmb_env.build_descriptors("test")
-    _, missing = chain_loads(descs)
-    assert not missing, missing
     program = program_of("mats_plus")
     for cid, desc in enumerate(descs):
         rows = {(index, addr) for config in range(4)
