@@ -179,10 +179,19 @@ The reference changes the checks as listed below.
 No register of the unit is clocked before the reference at the corner where
 it was picked, and setup at the inputs is never easier than with the ideal
 edge. The output delays keep the ideal edge, which is the harder case for
-setup. A combinational path from an input to an output would be launched at
-the reference and captured at the ideal edge, so its hold check would be
-looser by the reference latency. The units that have such paths are listed
-in 3.5. The skew between units is left to the top level.
+setup. A combinational path from an input to an output is launched at the
+reference and captured at the ideal edge, so without a correction it would be
+charged the unit's own clock latency, although in the chip it neither starts
+nor ends at one of the unit's registers. ``syn/pnr/hold.tcl`` therefore widens
+every port-to-port budget of 3.5 by the latest clock arrival at the reference
+pin whenever it takes the reference, so the unit's latency is neither charged
+to such a path nor credited at the slow corner. The budgets are saved as the
+SDC gave them at the first repair, because the written SDC carries the
+widened values, and ``syn/pnr/signoff.tcl`` takes the reference and widens the
+saved budgets once more on the extracted parasitics. The hold check of such a
+path is looser by the reference latency, which is harmless for the paths of
+3.5 because each ends at a register of the neighbour one cycle later. The
+skew between units is left to the top level.
 
 The flow's hold repair inserts the buffers that are still needed, with its
 buffer cap raised to 100% of the instances (``syn/pnr/hold.tcl``) because
@@ -345,7 +354,8 @@ count the bit paths of all 15 collar modules.
      - ``halt``
      - 1
      - 22
-     - Kept, 200 ps. CTRL.ABORT_STOP gates the early abort halt.
+     - Removed. ``halt`` leaves the slice from a flop, with CTRL.ABORT_STOP
+       applied ahead of it.
    * - ``ra2``
      - ``fault_state``
      - ``slot_released``
@@ -365,7 +375,8 @@ count the bit paths of all 15 collar modules.
      - ``run_stopped``, ``run_busy``
      - 4
      - 94
-     - Kept, 200 ps. Status follows its sources in the same cycle.
+     - Removed. STOPPED and BUSY leave the scheduler from flops, and the
+       register file adds its own command flags to BUSY (interface 5.1).
    * - ``sched``
      - ``load_busy``, ``load_rrf_ready``, ``run_budget``, ``run_rrf_access``
      - ``rrf_req``
@@ -378,19 +389,29 @@ count the bit paths of all 15 collar modules.
      - ``slot_abort_stop_en``
      - 1
      - 21
-     - Kept, 200 ps. Pass-through of CTRL.ABORT_STOP.
+     - Removed. CTRL.ABORT_STOP passes a flop in the scheduler.
 
 The test bus, fail log, distribution and TAP have no such path, and neither
 have the sequencer and the register file once the readback is registered.
 
-Three of the kept groups still run through a unit and back to the one they
+Two of the kept groups still run through a unit and back to the one they
 came from, as the store readback did: the register file grant returns to
-each requester, ``run_cmd_open`` of the access unit returns from the
-scheduler as ``run_busy``, and the scheduler's register file request returns
-as its grant through the register file, so its two shares add up to
-1,000 ps. They carry a few gates each instead of a store multiplexer.
-Registering them would move the register port wait or BUSY by a cycle, which
-the specification fixes, so they are budgeted and left unchanged.
+each requester, and the scheduler's register file request returns as its
+grant through the register file, so its two shares add up to 1,000 ps. They
+carry a few gates each instead of a store multiplexer. Registering them
+would move the register port wait by a cycle, which the specification fixes,
+so they are budgeted and left unchanged. The status paths of the scheduler
+and the RA1 halt were quasi-static bits or status gated on their way, and
+CTRL.ABORT_STOP crossed the register file, the scheduler and RA1 into the
+sequencer's end decision in one cycle. They now leave each unit from a flop.
+STATUS.STOPPED rises one cycle later than before, a change of ABORT_STOP
+reaches an early abort two cycles later, and BUSY falls in the cycle IRQ.DONE
+rises, as interface 5.1 now states.
+
+Each remaining budget is widened by the unit's clock arrival in the layout
+(3.3), so it is timed as in the chip. ``syn/pnr/signoff.tcl`` reports the
+worst input-to-output path of every unit at both corners, and
+``syn/pnr_report.py`` puts it in the layout table.
 
 ``make synth-pnr`` on this change gave the figures below, on a machine shared
 with other builds and layout runs. The sequencer and access rows compare the

@@ -825,9 +825,13 @@ model. Their cases are listed below.
        right before CMD, then REPAIR, with every OP and the first-batch start
        (at most 16 cycles) checked.
    * - ``chain_every_field``
-     - 14 LOAD commands until every image bit of every collar has been
-       loaded as 1 and as 0, valid spares beyond the descriptor's counts
-       included. Images are compared with the model at the ``repair_done``
+     - 16 LOAD commands: three uniform images, two structured images that
+       between them load every image bit of every collar as 1 and as 0
+       (alternate fields valid at the memory's last line shifted by the
+       spare index, the others not valid with its complement, and the
+       reverse), and 11 random images. Valid spares beyond the descriptor's
+       counts are included. ``test_chain_remap_stimulus`` checks the
+       structured pair on every build table. Images are compared with the model at the ``repair_done``
        rise and after the command, with STATUS, ERROR, IRQ and ``func_busy``.
    * - ``remap_edges``
      - Every spare row and IO of every collar on the first and last two rows
