@@ -300,8 +300,9 @@ The register map is given in the table below.
      - CTRL
      - RW
      - 0
-     - [0] ABORT_STOP: an early abort stops the march. It applies to early
-       aborts from the third cycle after the write. [1] IRQ_EN.
+     - [0] ABORT_STOP: an early abort stops the march. An early abort that
+       RA1 detects from the cycle after the write completes sees the new
+       value. [1] IRQ_EN.
    * - 0x010
      - STATUS
      - RO
@@ -466,20 +467,24 @@ A write to CMD starts a command. The table below lists the opcodes.
 A command written while STATUS.BUSY is set is ignored and sets ERROR.CMD,
 except ABORT and, while stopped, RESUME. RESUME while not stopped sets
 ERROR.CMD. An unknown or refused opcode also
-sets ERROR.CMD. An ABORT while idle does nothing. A command refused at its
-write sets ERROR.CMD two cycles after the write and leaves BUSY as it was.
+sets ERROR.CMD. An ABORT while idle does nothing. A command is judged
+against BUSY in the cycle before its write completes, in which the register
+file takes the transfer. That is the value that a STATUS read completing in
+the same cycle returns. A command that the register file refuses (BUSY set,
+or the microcode rule of 7.2) sets ERROR.CMD from the cycle after its write
+completes and leaves BUSY as it was.
 
 A command reaches the scheduler only when the sequencer's tables reflect every
 microcode write. A CMD write that follows a UC_OPS or UC_CTRL write by four
 cycles or fewer is therefore held in the register file, for at most four
 cycles. This covers a microcode write over one port followed at once by a
-command over the other. BUSY is set from the cycle after the command write,
-also while the command is held, until the command ends. At every end IRQ.DONE
-is set, and BUSY falls in that same cycle. A command that is passed on and
-then refused (an unknown opcode, RESUME while not stopped, ABORT while idle)
-holds BUSY for the two cycles after its write, and its ERROR.CMD is set in
-the cycle BUSY falls. The power-on sequence (11.5) also holds BUSY, which
-falls two cycles after the load ends.
+command over the other. BUSY is set from the cycle in which the command write
+completes, also while the command is held, until the command ends. At every
+end IRQ.DONE is set, in the cycle after BUSY falls. A command that is passed
+on and then refused (an unknown opcode, RESUME while not stopped) or ignored
+(ABORT while idle) holds BUSY only in the cycle its write completes, and a
+refusal sets ERROR.CMD two cycles after that cycle. The power-on sequence
+(11.5) also holds BUSY, which falls one cycle after the load ends.
 
 5.2 Scheduling
 --------------

@@ -376,7 +376,8 @@ count the bit paths of all 15 collar modules.
      - 4
      - 94
      - Removed. STOPPED and BUSY leave the scheduler from flops, and the
-       register file adds its own command flags to BUSY (interface 5.1).
+       ``busy`` port joins them with the register file's command flag in
+       ``hmb_ctrl``, between the units.
    * - ``sched``
      - ``load_busy``, ``load_rrf_ready``, ``run_budget``, ``run_rrf_access``
      - ``rrf_req``
@@ -405,8 +406,9 @@ and the RA1 halt were quasi-static bits or status gated on their way, and
 CTRL.ABORT_STOP crossed the register file, the scheduler and RA1 into the
 sequencer's end decision in one cycle. They now leave each unit from a flop.
 STATUS.STOPPED rises one cycle later than before, a change of ABORT_STOP
-reaches an early abort two cycles later, and BUSY falls in the cycle IRQ.DONE
-rises, as interface 5.1 now states.
+reaches an early abort one cycle later, BUSY falls one cycle later at the
+end of the power-on sequence, and a command is refused in the register file
+when BUSY is set as it is taken (interface 5.1).
 
 Each remaining budget is widened by the unit's clock arrival in the layout
 (3.3), so it is timed as in the chip. ``syn/pnr/signoff.tcl`` reports the

@@ -81,9 +81,10 @@ given below.
 during the power-on sequence. ``run.stopped`` is registered. It rises one
 cycle after the fail log reports the stop and falls in the cycle after a
 RESUME is taken or the run ends. ``slot.abort_stop_en`` is CTRL.ABORT_STOP
-one cycle late. The register file forms STATUS.BUSY and the ``busy`` port from
-``run.busy`` and its own command flags, so no status leaves the scheduler
-before a register.
+one cycle late. STATUS.BUSY and the ``busy`` port are ``run.busy`` or
+``run.cmd_open``, the register file's held or passing command, so no status
+leaves the scheduler before a register. The OR sits in ``hmb_ctrl`` between
+the units for the port, and in the register file for STATUS.
 ``run.done`` is a one-cycle pulse in the first cycle after the command ends,
 and ``run.busy`` is low in that cycle unless a new command arrives in it.
 ``run.run_cycles`` is the number of cycles from the acceptance cycle to the

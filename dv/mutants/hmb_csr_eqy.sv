@@ -29,6 +29,7 @@ module hmb_csr_eqy
 
     // run control
     output logic                                    run_cmd_valid,
+    output logic                                    run_cmd_open,
     output opcode_e                                 run_cmd,
     output logic    [MAX_COLLARS-1:0]               run_enable,
     output logic    [   BUDGET_W-1:0]               run_budget,
@@ -85,7 +86,6 @@ module hmb_csr_eqy
     input  logic        [     FLOG_AW:0] diag_count,
     input  logic        [          15:0] diag_dropped,
 
-    output logic busy,
     output logic irq,
 
     // word select of a read in flight
@@ -123,6 +123,7 @@ module hmb_csr_eqy
   assign tap_err             = tap.err;
 
   assign run_cmd_valid       = run.cmd_valid;
+  assign run_cmd_open        = run.cmd_open;
   assign run_cmd             = run.cmd;
   assign run_enable          = run.enable;
   assign run_budget          = run.budget;
@@ -217,7 +218,6 @@ module hmb_csr_eqy
       .tag_err(tag.err),
       .fuse   (fuse.csr),
       .diag   (diag.csr),
-      .busy   (busy),
       .irq    (irq)
   );
 

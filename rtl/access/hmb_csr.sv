@@ -26,7 +26,6 @@ module hmb_csr
     hmb_fuse_if.csr     fuse,
     hmb_diag_if.csr     diag,
 
-    output logic busy,
     output logic irq
 );
 
@@ -220,7 +219,6 @@ module hmb_csr
   // keeps run.cmd_valid a single-cycle pulse.
   logic                   cmd_valid_q;
   logic                   cmd_open;
-  logic                   busy_q;
   logic                   apb_rrf_range;
   logic                   tap_rrf_range;
   logic                   apb_cmd;
@@ -300,7 +298,7 @@ module hmb_csr
 
   always_comb begin
     status_word                   = '0;
-    status_word[STAT_BUSY]        = busy_q;
+    status_word[STAT_BUSY]        = run.busy | cmd_open;
     status_word[STAT_STOPPED]     = run.stopped;
     status_word[STAT_REPAIR_DONE] = load.repair_done;
     status_word[STAT_LOAD_ERROR]  = load.error;
@@ -413,11 +411,14 @@ module hmb_csr
     endcase
   end
 
+  // Idle-only writes are also refused while a command waits for the
+  // sequencer tables and in the cycle it goes to the scheduler, before the
+  // scheduler's busy can show it.
   logic idle_block;
   logic flog_refused;
 
-  assign idle_block = busy_q;
-  assign flog_refused = (req_sel == SEL_FLOG_DATA) & busy_q & ~run.stopped;
+  assign idle_block = run.busy | cmd_open;
+  assign flog_refused = (req_sel == SEL_FLOG_DATA) & run.busy & ~run.stopped;
   assign req_err      = (req_sel == SEL_NONE) | flog_refused
       | (req_write & (read_only | (idle_only & idle_block)));
   assign write_en = take & req_write & ~req_err;
@@ -548,8 +549,6 @@ module hmb_csr
   logic    cmd_busy_q;
   logic    cmd_refused;
   logic    cmd_refused_q;
-  logic    cmd_valid_next;
-  logic    cmd_wait_next;
 
   logic    uc_ready;
 
@@ -558,14 +557,13 @@ module hmb_csr
 
   // A test command is refused while the microcode breaks the zero-length
   // pause rule, because the sequencer cannot run it without gaps. Any
-  // command but ABORT and RESUME is refused here when BUSY was set at its
-  // write, because the scheduler sees it only after BUSY may have fallen.
+  // command but ABORT and RESUME is refused here when BUSY is set as it is
+  // taken, because the scheduler sees it a cycle later, when BUSY may have
+  // fallen.
   assign cmd_opcode = cmd_wait_q ? cmd_q : opcode_e'(req_wdata[3:0]);
-  assign cmd_busy = cmd_wait_q ? cmd_busy_q : busy_q;
+  assign cmd_busy = cmd_wait_q ? cmd_busy_q : (run.busy | cmd_open);
   assign cmd_refused = (~uc.program_ok & (cmd_opcode inside {OPC_TEST, OPC_REPAIR, OPC_DIAG}))
       | (cmd_busy & ~(cmd_opcode inside {OPC_ABORT, OPC_RESUME}));
-  assign cmd_valid_next = cmd_send & ~cmd_refused;
-  assign cmd_wait_next = (cmd_write | cmd_wait_q) & ~uc_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -575,34 +573,19 @@ module hmb_csr
       cmd_busy_q    <= 1'b0;
       cmd_q         <= OPC_NONE;
     end else begin
-      cmd_valid_q   <= cmd_valid_next;
+      cmd_valid_q   <= cmd_send & ~cmd_refused;
       cmd_refused_q <= cmd_send & cmd_refused;
-      cmd_wait_q    <= cmd_wait_next;
+      cmd_wait_q    <= (cmd_write | cmd_wait_q) & ~uc_ready;
       if (cmd_write) begin
-        cmd_busy_q <= busy_q;
+        cmd_busy_q <= run.busy | cmd_open;
         cmd_q      <= opcode_e'(req_wdata[3:0]);
       end
     end
   end
 
   assign run.cmd_valid = cmd_valid_q;
+  assign run.cmd_open  = cmd_open;
   assign run.cmd       = cmd_q;
-
-  // ===========================================================================
-  // BUSY
-  // ===========================================================================
-  // BUSY rises with the command's own flags and is kept by the scheduler's
-  // busy one cycle later, which it takes over without a gap. It falls in the
-  // cycle IRQ.DONE rises.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      busy_q <= 1'b1;
-    end else begin
-      busy_q <= cmd_valid_next | cmd_wait_next | cmd_open | run.busy;
-    end
-  end
-
-  assign busy = busy_q;
 
   // ===========================================================================
   // Error and interrupt flags

@@ -7,6 +7,7 @@ interface hmb_run_if;
 
   // register file to scheduler
   logic                                    cmd_valid;
+  logic                                    cmd_open;
   opcode_e                                 cmd;
   logic    [MAX_COLLARS-1:0]               enable;
   logic    [   BUDGET_W-1:0]               budget;
@@ -30,6 +31,7 @@ interface hmb_run_if;
 
   modport csr(
       output cmd_valid,
+      output cmd_open,
       output cmd,
       output enable,
       output budget,

@@ -72,6 +72,10 @@ module hmb_ctrl
   hmb_fuse_if fuse ();
   hmb_diag_if diag ();
 
+  // BUSY joins the scheduler's busy and the register file's held command,
+  // both from flops, here between the units, so neither unit passes the
+  // other's status from port to port.
+  assign busy           = run.busy | run.cmd_open;
 
   // The scheduler prepares RRF words while idle, so a register port access
   // to the file must invalidate them.
@@ -134,7 +138,6 @@ module hmb_ctrl
       .tag_err(afail.err),
       .fuse   (fuse.csr),
       .diag   (diag.csr),
-      .busy   (busy),
       .irq    (irq)
   );
 

@@ -31,6 +31,7 @@ module hmb_pnr_access
 
     // run command and status
     output logic                                    run_cmd_valid,
+    output logic                                    run_cmd_open,
     output opcode_e                                 run_cmd,
     output logic    [MAX_COLLARS-1:0]               run_enable,
     output logic    [   BUDGET_W-1:0]               run_budget,
@@ -91,7 +92,6 @@ module hmb_pnr_access
     input  logic        [          15:0] diag_dropped,
 
     // status
-    output logic busy,
     output logic irq
 );
 
@@ -107,6 +107,7 @@ module hmb_pnr_access
 
   // run command and status
   assign run_cmd_valid       = run.cmd_valid;
+  assign run_cmd_open        = run.cmd_open;
   assign run_cmd             = run.cmd;
   assign run_enable          = run.enable;
   assign run_budget          = run.budget;
@@ -215,7 +216,6 @@ module hmb_pnr_access
       .tag_err(afail.err),
       .fuse   (fuse.csr),
       .diag   (diag.csr),
-      .busy   (busy),
       .irq    (irq)
   );
 
