@@ -23,9 +23,10 @@ CTRL_ABORT_STOP = 1
 # Cycle convention of every case: cycle n runs from rising edge n to rising
 # edge n + 1 and is sampled at its falling edge. A write is "in cycle t" when
 # its APB access completes in t (pready high with penable), as t0 of
-# interface 6.5. The register file takes a transfer in its first access
-# cycle and answers in the second (access 3.1), so a read with one wait
-# state returns the register as it was in the cycle before pready.
+# interface 6.5. The register file takes a transfer in the cycle before it
+# completes (interface 5.1), so a read with one wait state returns the
+# register as it was in the cycle before pready, and a CMD write completing
+# in t is judged against BUSY in t - 1.
 
 # a short march, 16 words at distance 0
 SHORT_COLLAR = 0
@@ -37,8 +38,8 @@ LONG_COLLAR = 6
 BATCH_OVERHEAD = 6
 ENABLE_SETTLE = 12
 
-# opcodes refused at their write while BUSY, and those the text also lists
-# as passed on to the scheduler
+# opcodes refused by the register file while BUSY, and those the text also
+# lists as passed on to the scheduler
 REFUSED_AT_WRITE = ["TEST", "REPAIR", "DIAG", "LOAD", "FUSE_SENSE", "FUSE_PROG"]
 PASSED_ON_WHILE_BUSY = [OPC["RESUME"], 0, 9, 15]
 PASSED_ON_IDLE = [0, 9, 15, OPC["RESUME"], OPC["ABORT"]]
@@ -162,26 +163,25 @@ async def prepare_short(env):
 
 
 def edge_errors(pins, label, t0, end, irq=True, rise=True):
-    """busy high from t0 + 1 to end - 1 and low in end, and irq low from
-    t0 + 1 to end - 1 and high in end. With rise, busy and irq are also low
-    in the write cycle t0."""
+    """busy high from the write cycle t0 to end - 1 and low in end, and irq
+    low from t0 to end and high in end + 1. With rise, busy and irq are
+    also low in t0 - 1."""
     errors = []
-    if rise and pins.busy(t0):
-        errors.append("%s: busy high in the write cycle %d" % (label, t0))
-    if end != t0 + 1 and not all(pins.busy(cycle) for cycle in range(t0 + 1, end)):
-        low = [cycle for cycle in range(t0 + 1, end) if not pins.busy(cycle)]
-        errors.append("%s: busy low in cycles %s before the end" % (label, low[:4]))
-    if end == t0 + 1:
-        errors.append("%s: busy not high in cycle %d, the cycle after the write" % (
-            label, t0 + 1))
+    if rise and pins.busy(t0 - 1):
+        errors.append("%s: busy high in cycle %d, before the write completes" % (
+            label, t0 - 1))
+    low = [cycle for cycle in range(t0, end) if not pins.busy(cycle)]
+    if low:
+        errors.append("%s: busy low in cycles %s, from the write cycle %d to the end "
+                      "(%s)" % (label, low[:4], t0, pins.trace(t0 - 1, t0 + 2)))
     if irq:
-        early = [cycle for cycle in range(t0 if rise else t0 + 1, end) if pins.irq(cycle)]
+        early = [cycle for cycle in range(t0 - 1 if rise else t0, end + 1) if pins.irq(cycle)]
         if early:
-            errors.append("%s: irq high in cycles %s, before busy falls in %d" % (
+            errors.append("%s: irq high in cycles %s, up to the fall of busy in %d" % (
                 label, early[:4], end))
-        if not pins.irq(end):
-            errors.append("%s: irq low in cycle %d, in which busy falls (%s)" % (
-                label, end, pins.trace(end - 2, end + 3)))
+        if not pins.irq(end + 1):
+            errors.append("%s: irq low in cycle %d, the cycle after busy falls (%s)" % (
+                label, end + 1, pins.trace(end - 2, end + 3)))
     return errors
 
 
@@ -194,8 +194,9 @@ async def busy_port_is_status(dut):
     each run three times with the polls shifted by one cycle, so every cycle
     from the second after the write to past the end is read at least once.
     Each read is compared with the busy port in its take cycle, the cycle
-    before pready. Cycles t0 - 1 to t0 + 1 hold the CMD transfer itself and
-    cannot be read over APB."""
+    before pready. The first read after the CMD write is taken in t0 + 2,
+    so busy in t0 and t0 + 1 is left to the port checks of the other
+    cases."""
     env = await powered(dut, irq=True)
     pins = Pins(env)
     await prepare_short(env)
@@ -260,11 +261,11 @@ async def accepted_run(env, pins, label, opcode, before=None, rise=True):
     hmb_env.cover_command(OPC[opcode], False)
     errors = ["%s: CMD write got PSLVERR" % label] if error else []
     end = await busy_fall(env, pins, t0)
-    await settled(env, end + 4)
+    await settled(env, end + 5)
     env.monitor_on = False
     errors += edge_errors(pins, label, t0, end, rise=rise)
-    if not all(pins.irq(cycle) for cycle in range(end, end + 5)):
-        errors.append("%s: irq not held after the end (%s)" % (label, pins.trace(end, end + 4)))
+    if not all(pins.irq(cycle) for cycle in range(end + 1, end + 6)):
+        errors.append("%s: irq not held after the end (%s)" % (label, pins.trace(end, end + 5)))
     if await env.read(REG["ERROR"]):
         errors.append("%s: ERROR %#x" % (label, await env.read(REG["ERROR"])))
     if not (await env.read(REG["IRQ"])) & IRQ_DONE:
@@ -275,9 +276,9 @@ async def accepted_run(env, pins, label, opcode, before=None, rise=True):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def accepted_edges(dut):
     """A TEST of the short collar, the same TEST held behind a microcode
-    write, and a LOAD: busy rises in the cycle after the write (t0, the
-    cycle its access completes with pready) and falls in exactly the cycle
-    irq (IRQ.DONE) rises."""
+    write, and a LOAD: busy is low in t0 - 1 and rises in the write cycle
+    t0 (the cycle its access completes with pready), also for the held
+    TEST, and irq (IRQ.DONE) rises in the cycle after busy falls."""
     env = await powered(dut, irq=True)
     pins = Pins(env)
     await prepare_short(env)
@@ -316,11 +317,14 @@ async def accepted_edges(dut):
 # =============================================================================
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def refused_while_busy(dut):
-    """Commands written during a long march: ERROR.CMD set two cycles after
-    the write (the cycle its access completes) for the opcodes refused there, set by the third for
-    RESUME and unknown opcodes (which the text also lists as passed on),
-    busy high in every cycle and the march and its end unchanged against an
-    undisturbed run."""
+    """Commands written during a long march: ERROR.CMD set in an ERROR read
+    taken two cycles after the write (the cycle its access completes), busy
+    high in every cycle and the march and its end unchanged against an
+    undisturbed run. The text lists RESUME and unknown opcodes both as
+    refused for BUSY, which sets ERROR.CMD from the cycle after the write,
+    and as passed on, which sets it two cycles after. The read taken two
+    cycles after the write is the first that can follow it on one port, so
+    both readings expect ERROR.CMD set there."""
     env = await powered(dut, irq=True)
     pins = Pins(env)
     program = program_of("march_c")
@@ -342,15 +346,14 @@ async def refused_while_busy(dut):
     await ClockCycles(dut.clk, ENABLE_SETTLE)
     t0, _ = await write_now(env, REG["CMD"], OPC["TEST"])
     await ClockCycles(dut.clk, 40)
-    writes = [(OPC[name], 0) for name in REFUSED_AT_WRITE]
-    writes += [(opcode, 1) for opcode in PASSED_ON_WHILE_BUSY]
-    for opcode, gap in writes:
+    writes = [OPC[name] for name in REFUSED_AT_WRITE] + PASSED_ON_WHILE_BUSY
+    for opcode in writes:
         await env.write(REG["ERROR"], 0x1F)
         cycle, error = await write_now(env, REG["CMD"], opcode)
         hmb_env.cover_command(opcode, True)
         if error:
             failures.append("opcode %d while busy: CMD write got PSLVERR" % opcode)
-        value, _, take = await read_take_at(env, REG["ERROR"], cycle + 2 + gap)
+        value, _, take = await read_take_at(env, REG["ERROR"], cycle + 2)
         if not value & ERR_CMD:
             failures.append("opcode %d written in %d while busy: ERROR.CMD clear in cycle "
                             "write + %d (ERROR %#x)" % (opcode, cycle, take - cycle, value))
@@ -365,9 +368,9 @@ async def refused_while_busy(dut):
     if end - t0 != length:
         failures.append("busy fell %d cycles after the write, %d without the refused writes"
                         % (end - t0, length))
-    if not pins.irq(end) or any(pins.irq(cycle) for cycle in range(t0, end)):
-        failures.append("irq does not rise with the fall of busy (%s)" % pins.trace(
-            end - 2, end + 2))
+    if not pins.irq(end + 1) or any(pins.irq(cycle) for cycle in range(t0, end + 1)):
+        failures.append("irq does not rise in the cycle after busy falls in %d (%s)" % (
+            end, pins.trace(end - 2, end + 2)))
     low = [cycle for cycle in range(t0 + 1, end) if not pins.done(cycle)]
     if low:
         failures.append("repair_done low in cycles %s, so a refused LOAD started" % low[:4])
@@ -382,26 +385,73 @@ async def refused_while_busy(dut):
     hmb_env.export_coverage("refused_while_busy")
 
 
-async def command_at_end(dut, label, offset, accepted):
-    """A TEST written offset cycles after the write of a running TEST on the
-    short collar, offset being taken from an undisturbed run of the same
-    TEST relative to its end."""
+async def first_idle_read(env, pins):
+    """Completion cycle, from t0, of the first STATUS read with BUSY clear
+    after a TEST of the short collar. STATUS is polled back to back in three
+    runs with the polls shifted by one cycle, so every completion from
+    t0 + 3 on is read. Returns (that offset, busy fall offset, errors)."""
+    reads = {}
+    ends = set()
+    errors = []
+    for phase in range(3):
+        await clear_flags(env)
+        await ClockCycles(env.dut.clk, ENABLE_SETTLE)
+        t0, error = await write_now(env, REG["CMD"], OPC["TEST"])
+        hmb_env.cover_command(OPC["TEST"], False)
+        if error:
+            errors.append("reference %d: CMD write got PSLVERR" % phase)
+        await falling_at(env, t0 + 1 + phase)
+        low = 0
+        while low < 2:
+            value, _, _, cycle = await pin_transfer(env, REG["STATUS"])
+            reads.setdefault(cycle - t0, set()).add(bool(value & ST_BUSY))
+            low = low + 1 if not value & ST_BUSY else 0
+            assert cycle - t0 < 20000, "STATUS BUSY still set"
+        end = await busy_fall(env, pins, t0)
+        ends.add(end - t0)
+    if len(ends) != 1:
+        errors.append("reference: the end moved between runs (%s)" % sorted(ends))
+    mixed = sorted(number for number, values in reads.items() if len(values) > 1)
+    if mixed:
+        errors.append("reference: BUSY read both ways in t0 + %s" % mixed[:4])
+    offset = min(number for number, values in reads.items() if False in values)
+    late = sorted(number for number, values in reads.items()
+                  if number > offset and True in values)
+    if late:
+        errors.append("reference: BUSY clear in a read completing in t0 + %d, set again "
+                      "in t0 + %s" % (offset, late[:4]))
+    missing = sorted(set(range(3, offset)) - set(reads))
+    if missing:
+        errors.append("reference: completions in t0 + %s never read" % missing[:8])
+    env.log.info("reference: first STATUS read with BUSY clear completes in t0 + %d, "
+                 "busy falls in t0 + %s", offset, sorted(ends))
+    return offset, min(ends), errors
+
+
+async def command_at_end(dut, label, offset, accepted, reads=False):
+    """A TEST written offset cycles after the end of a running TEST on the
+    short collar, as found in undisturbed runs of the same TEST. The end is
+    the fall of the busy port, or with reads the completion of the first
+    STATUS read with BUSY clear."""
     env = await powered(dut, irq=True)
     pins = Pins(env)
     await prepare_short(env)
     desc = env.descs[SHORT_COLLAR]
     plan = expand(program_of("march_c"), desc)
     failures = []
-    t0, end, errors = await accepted_run(env, pins, "reference", "TEST", rise=False)
+    if reads:
+        base, length, errors = await first_idle_read(env, pins)
+    else:
+        t0, end, errors = await accepted_run(env, pins, "reference", "TEST", rise=False)
+        base = length = end - t0
     failures += errors
-    length = end - t0
 
     await clear_flags(env)
     env.clear_ops()
     env.monitor_on = True
     await ClockCycles(dut.clk, ENABLE_SETTLE)
     t0, _ = await write_now(env, REG["CMD"], OPC["TEST"])
-    second = t0 + length + offset
+    second = t0 + base + offset
     error = await write_done_at(env, REG["CMD"], OPC["TEST"], second)
     hmb_env.cover_command(OPC["TEST"], not accepted)
     value, _, take = await read_taken(env, REG["ERROR"])
@@ -418,8 +468,10 @@ async def command_at_end(dut, label, offset, accepted):
         next_end = await busy_fall(env, pins, second)
         await settled(env, next_end + 2)
         failures += edge_errors(pins, label, second, next_end, irq=False)
-        if not pins.irq(next_end):
-            failures.append("%s: irq low when the second TEST ends" % label)
+        if pins.irq(next_end) or not pins.irq(next_end + 1):
+            failures.append("%s: irq does not rise in the cycle after the second TEST "
+                            "ends in %d (%s)" % (label, next_end,
+                                                 pins.trace(next_end - 1, next_end + 2)))
         ops = env.ops[SHORT_COLLAR]
         failures += ["%s: %s" % (label, line) for line in
                      compare_ops(SHORT_COLLAR, desc, plan, ops[:len(plan)], env.dw)[:2]]
@@ -453,8 +505,8 @@ async def command_at_end(dut, label, offset, accepted):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def command_in_last_busy_cycle(dut):
     """A TEST whose access completes in the last cycle with busy high at the
-    end of a TEST is refused: ERROR.CMD two cycles after its write, busy low
-    from the end on and no OP after the first march."""
+    end of a TEST is refused: ERROR.CMD set in the first ERROR read after
+    it, busy low from the end on and no OP after the first march."""
     await command_at_end(dut, "last busy cycle", -1, False)
     hmb_env.export_coverage("command_in_last_busy_cycle")
 
@@ -462,9 +514,29 @@ async def command_in_last_busy_cycle(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def command_in_first_idle_cycle(dut):
     """A TEST whose access completes in the cycle busy falls at the end of a
-    TEST is accepted, since BUSY is low in its write cycle."""
-    await command_at_end(dut, "first idle cycle", 0, True)
+    TEST is refused, because it is judged against BUSY in the cycle before,
+    which is still set. busy stays low from the end on."""
+    await command_at_end(dut, "first idle cycle", 0, False)
     hmb_env.export_coverage("command_in_first_idle_cycle")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def command_at_first_idle_read(dut):
+    """A TEST whose access completes in the first cycle in which a STATUS
+    read completing in that cycle returns BUSY clear at the end of a TEST is
+    accepted: no ERROR.CMD, busy from its write cycle to its end, irq in
+    the cycle after and both marches at the port."""
+    await command_at_end(dut, "first idle read", 0, True, reads=True)
+    hmb_env.export_coverage("command_at_first_idle_read")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def command_before_first_idle_read(dut):
+    """A TEST whose access completes one cycle before the first STATUS read
+    with BUSY clear at the end of a TEST is refused: ERROR.CMD, busy low
+    from the end on and no OP after the first march."""
+    await command_at_end(dut, "before first idle read", -1, False, reads=True)
+    hmb_env.export_coverage("command_before_first_idle_read")
 
 
 # =============================================================================
@@ -473,9 +545,12 @@ async def command_in_first_idle_cycle(dut):
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def refused_when_idle(dut):
     """Unknown opcodes, RESUME while not stopped and ABORT while idle: busy
-    high in exactly the two cycles after the write (t0, its pready cycle),
-    ERROR.CMD clear in t0 + 2 and set in t0 + 3, when busy falls, and never
-    set by ABORT. Each opcode is written twice, once for each ERROR read."""
+    high in exactly the write cycle (t0, its pready cycle) and low from
+    t0 - 1 to t0 + 7 otherwise, ERROR.CMD set in ERROR reads taken in
+    t0 + 2 and t0 + 3 and never set by ABORT. Each opcode is written twice,
+    once for each ERROR read. A read taken in t0 + 1 cannot follow the
+    write on one port, so that ERROR.CMD is still clear in t0 + 1 is not
+    checked."""
     env = await powered(dut, irq=True)
     pins = Pins(env)
     failures = []
@@ -492,12 +567,12 @@ async def refused_when_idle(dut):
             label = "opcode %d, ERROR read in t0 + %d" % (opcode, take - t0)
             if error:
                 failures.append("%s: CMD write got PSLVERR" % label)
-            want = [0, 1, 1, 0, 0, 0, 0, 0]
-            seen = [pins.busy(t0 + offset) for offset in range(8)]
+            want = [0, 1, 0, 0, 0, 0, 0, 0, 0]
+            seen = [pins.busy(t0 + offset) for offset in range(-1, 8)]
             if seen != want:
-                failures.append("%s: busy in t0 .. t0 + 7 is %s, expected %s" % (
+                failures.append("%s: busy in t0 - 1 .. t0 + 7 is %s, expected %s" % (
                     label, seen, want))
-            cmd = opcode != OPC["ABORT"] and take - t0 >= 3
+            cmd = opcode != OPC["ABORT"]
             if bool(value & ERR_CMD) != cmd:
                 failures.append("%s: ERROR %#x, ERROR.CMD expected %s" % (
                     label, value, "set" if cmd else "clear"))
@@ -527,8 +602,9 @@ def release_cycle(pins, after=0):
 
 
 def load_end(pins, after):
-    """First cycle after cycle after with repair_done high (repair storage
-    2.3: the load ends with its done pulse, in which repair_done rises)."""
+    """First cycle after cycle after with repair_done high. The load end is
+    taken as the cycle in which repair_done rises after a passing check
+    (interface 11.3)."""
     for cycle in sorted(pins.at):
         if cycle > after and pins.done(cycle):
             return cycle
@@ -537,7 +613,7 @@ def load_end(pins, after):
 
 def power_on_errors(pins, label, release, end):
     """busy high in every reset cycle but the first few and from the release
-    to end + 1, low in end + 2."""
+    to the load end, low in end + 1."""
     errors = []
     # registers take their reset value on the first edge with rst_n low
     reset = [cycle for cycle in sorted(pins.at) if 3 < cycle < release
@@ -546,13 +622,13 @@ def power_on_errors(pins, label, release, end):
     if low:
         errors.append("%s: busy low in reset cycles %s (STATUS resets to BUSY)" % (
             label, low[:4]))
-    low = [cycle for cycle in range(release, end + 2) if not pins.busy(cycle)]
+    low = [cycle for cycle in range(release, end + 1) if not pins.busy(cycle)]
     if low:
         errors.append("%s: busy low in cycles %s of the power-on sequence, load end %d" % (
             label, low[:4], end))
-    if pins.busy(end + 2):
-        errors.append("%s: busy high in load end + 2 (%s)" % (
-            label, pins.trace(end, end + 4)))
+    if pins.busy(end + 1):
+        errors.append("%s: busy high in load end + 1 (%s)" % (
+            label, pins.trace(end - 1, end + 3)))
     return errors
 
 
@@ -579,15 +655,16 @@ async def load_end_seen(env, release):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def power_on_busy(dut):
-    """busy falls two cycles after the power-on load ends (repair_done
-    rises). After a second reset a LOAD written in load end + 1, the last
-    cycle with busy high, is refused. It is placed from the load end of the
+    """busy falls one cycle after the power-on load ends (repair_done
+    rises). After a second reset a LOAD written in load end + 1, the first
+    cycle with busy low, is refused, because it is judged against BUSY in
+    the load end, and busy stays low. It is placed from the load end of the
     first power-on, because it must be set up before repair_done rises."""
     env, pins, release, failures = await power_on_start(dut)
     end = await load_end_seen(env, release)
     await settled(env, end + 8)
     failures += power_on_errors(pins, "power-on", release, end)
-    high = [cycle for cycle in range(end + 2, end + 8) if pins.busy(cycle)]
+    high = [cycle for cycle in range(end + 1, end + 8) if pins.busy(cycle)]
     if high:
         failures.append("power-on: busy high again in %s" % high[:4])
     span = end - release
@@ -609,9 +686,9 @@ async def power_on_busy(dut):
     if error:
         failures.append("LOAD in load end + 1 got PSLVERR")
     if not value & ERR_CMD:
-        failures.append("LOAD written in load end + 1 (busy high): ERROR.CMD clear in "
-                        "write + %d" % (take - end - 1))
-    high = [cycle for cycle in range(end + 2, env.cycle) if pins.busy(cycle)]
+        failures.append("LOAD written in load end + 1 (BUSY set in the load end): "
+                        "ERROR.CMD clear in write + %d" % (take - end - 1))
+    high = [cycle for cycle in range(end + 1, env.cycle) if pins.busy(cycle)]
     low = [cycle for cycle in range(end, env.cycle) if not pins.done(cycle)]
     if high or low:
         failures.append("LOAD in load end + 1 started: busy high in %s, repair_done low "
@@ -624,9 +701,11 @@ async def power_on_busy(dut):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def power_on_first_command(dut):
-    """A LOAD whose access completes in load end + 2, the first cycle with
-    busy low after power-on, is accepted: busy from the cycle after, repair_done falls and
-    rises again, irq rises with the fall of busy and no error."""
+    """A LOAD whose access completes in load end + 2, the first write after
+    power-on that is judged against BUSY clear, is accepted: busy low in
+    load end + 1 and high from the write cycle to the end, repair_done
+    falls and rises again, irq rises in the cycle after busy falls and no
+    error."""
     env, pins, release, failures = await power_on_start(dut)
     _, error = await write_now(env, REG["CTRL"], CTRL_IRQ_EN)
     if error:
@@ -642,9 +721,10 @@ async def power_on_first_command(dut):
     await settled(env, load + 2)
     failures += power_on_errors(pins, "power-on", release, end)
     failures += edge_errors(pins, "LOAD in load end + 2", t0, load, irq=False)
-    if any(pins.irq(cycle) for cycle in range(cleared + 1, load)) or not pins.irq(load):
-        failures.append("LOAD in load end + 2: irq does not rise in cycle %d with the fall "
-                        "of busy (%s)" % (load, pins.trace(load - 2, load + 2)))
+    if any(pins.irq(cycle) for cycle in range(cleared + 1, load + 1)) or \
+            not pins.irq(load + 1):
+        failures.append("LOAD in load end + 2: irq does not rise in cycle %d, the cycle "
+                        "after busy falls (%s)" % (load + 1, pins.trace(load - 2, load + 2)))
     if all(pins.done(cycle) for cycle in range(t0 + 1, load)):
         failures.append("LOAD in load end + 2: repair_done never fell, so no load ran")
     error = await env.read(REG["ERROR"])
@@ -681,6 +761,16 @@ def pivot_read(desc, program):
     raise AssertionError("fewer cells than spares plus one")
 
 
+def latest_ctrl_write(desc, program, index):
+    """Cycle, from t0, of the latest CTRL write that the early abort must
+    see. The read of the fifth cell is sampled in cycle port and its data
+    returns in port + read_lat, so RA1 detects the early abort no earlier
+    than that cycle, which is the cycle after a write completing in
+    port + read_lat - 1."""
+    port = BATCH_OVERHEAD + desc.distance + expand(program, desc)[index].cycle
+    return port + desc.read_lat - 1
+
+
 async def abort_stop_run(env, label, before, change=None):
     """REPAIR of the pivot collar with CTRL.ABORT_STOP at before, and with
     a CTRL write of change completing at its latest cycle that must still
@@ -702,13 +792,8 @@ async def abort_stop_run(env, label, before, change=None):
     hmb_env.cover_command(OPC["REPAIR"], False)
     first = t0 + BATCH_OVERHEAD + desc.distance
     if change is not None:
-        # The read of the fifth cell is sampled in cycle port and its data
-        # returns in port + read_lat, so no early abort comes before that
-        # cycle, which is the third after a write completing in port +
-        # read_lat - 3.
-        port = first + plan[index].cycle
         error = await write_done_at(env, REG["CTRL"], CTRL_IRQ_EN | change,
-                                    port + desc.read_lat - 3)
+                                    t0 + latest_ctrl_write(desc, program, index))
         if error:
             errors.append("%s: CTRL write while busy got PSLVERR" % label)
     await env.wait_idle()
@@ -734,7 +819,7 @@ async def abort_stop_run(env, label, before, change=None):
 async def abort_stop_timing(dut):
     """A memory one pivot over its spares under REPAIR: CTRL.ABORT_STOP clear
     lets the march run to its end and set stops it early, both from before
-    the command and from a CTRL write completing three cycles before the
+    the command and from a CTRL write completing in the cycle before the
     data of the read that makes the fifth cell returns, the latest write
     that must still reach the early abort. The threshold itself is not
     checked, because no cycle of the early abort is specified."""
@@ -891,9 +976,9 @@ async def diag_stop_status(dut):
     errors += diag_model.compare_log("end", images[-1], final.entries, final.dropped)
     errors += diag_env.check_port(env, run, {resume for _, resume in stops},
                                   env.ops[DIAG_COLLAR])
-    low = [cycle for cycle in range(t0 + 1, end) if not pins.busy(cycle)]
+    low = [cycle for cycle in range(t0, end) if not pins.busy(cycle)]
     if low:
-        errors.append("busy low in cycles %s of the DIAG" % low[:4])
+        errors.append("busy low in cycles %s of the DIAG, written in %d" % (low[:4], t0))
     states = await env.all_status()
     for cid, state in enumerate(states):
         want = FAIL if cid == DIAG_COLLAR else NOT_TESTED
@@ -920,6 +1005,8 @@ TESTS = [
     "refused_while_busy",
     "command_in_last_busy_cycle",
     "command_in_first_idle_cycle",
+    "command_at_first_idle_read",
+    "command_before_first_idle_read",
     "refused_when_idle",
     "power_on_busy",
     "power_on_first_command",
@@ -943,7 +1030,8 @@ def test_status_timing(results, testcase):
 
 def test_status_timing_stimulus():
     """The pivot cells make the memory irreparable in the model with the
-    fifth cell over the spares, and the DIAG cells give a first stop whose
+    fifth cell over the spares, read late enough for the CTRL write to be
+    placed after the CMD write, and the DIAG cells give a first stop whose
     last entry is the second cell, read before the first fail can return."""
     descs = hmb_env.build_descriptors("test")
     program = program_of("march_c")
@@ -955,6 +1043,8 @@ def test_status_timing_stimulus():
     assert len(cells) == 5 and not solution.repairable
     index = pivot_read(desc, program)
     assert BATCH_OVERHEAD + desc.distance + expand(program, desc)[index].cycle > 8
+    # the CTRL write must complete at least three cycles after the CMD write
+    assert latest_ctrl_write(desc, program, index) >= 3
 
     desc = descs[DIAG_COLLAR]
     runs, _ = diag_model.diag_memories(descs, [DIAG_COLLAR], program,
