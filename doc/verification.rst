@@ -1063,6 +1063,50 @@ logs, statuses and repairs come from the model. The cases are listed below.
      - RRF_CMD writes at the last row and IO of each memory are taken and one
        beyond is refused with ERROR.CMD.
 
+4.13 Status timing
+------------------
+
+``test_status_timing.py`` checks the cycles of BUSY, IRQ.DONE, ERROR.CMD,
+CTRL.ABORT_STOP and STOPPED of interface 5.1 and 15.2. A monitor samples
+``busy`` and ``irq`` in every cycle with IRQ_EN set, and ``t0`` is the cycle
+in which the CMD write completes. Expected cycles come from the
+specification and expected OPs and logs from the model. The cases are listed
+below.
+
+.. list-table:: Status timing tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``busy_port_is_status``
+     - Every STATUS read equals ``busy`` in the cycle the register file takes
+       the read, over TEST, LOAD and an unknown opcode.
+   * - ``accepted_edges``
+     - ``busy`` from ``t0`` to the end, also for a held TEST, and ``irq``
+       from the cycle after ``busy`` falls.
+   * - ``refused_while_busy``
+     - Every opcode but ABORT written while busy sets ERROR.CMD and leaves
+       the march, its end and ``irq`` unchanged.
+   * - ``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``
+     - A TEST whose write completes in the last cycle with ``busy`` high, or
+       in the cycle ``busy`` falls, is refused.
+   * - ``command_at_first_idle_read``, ``command_before_first_idle_read``
+     - A TEST whose write completes in the first cycle in which a STATUS read
+       returns BUSY clear runs, and one completing a cycle earlier is refused.
+   * - ``refused_when_idle``
+     - Unknown opcodes, RESUME and ABORT while idle hold ``busy`` in ``t0``
+       alone, with ERROR.CMD set for all but ABORT.
+   * - ``power_on_busy``, ``power_on_first_command``
+     - ``busy`` falls one cycle after the power-on load ends, a LOAD one
+       cycle after the end is refused and one two cycles after runs.
+   * - ``abort_stop_timing``
+     - ABORT_STOP written at the latest cycle that must still count, set and
+       cleared, against the model's march length with and without it.
+   * - ``diag_stop_status``
+     - STOPPED at a DIAG stop, its clear by RESUME, and FLOG_DATA refused
+       while BUSY is set and STOPPED is not, with the logs against the model.
+
 5. Invariants
 =============
 
