@@ -12,7 +12,12 @@ internal register bus (``hmb_reg_if``). The register file with command decode
 (``hmb_csr``) serves the two buses and answers every request it takes with a
 registered acknowledge, read data and error flag, one cycle after it takes the
 request or, for a fail log read, one cycle after the log returns the entry.
-The fail log registers and their read path sit in ``hmb_csr_flog``.
+Three parts of the register file are placed in submodules of their own.
+``hmb_csr_flog`` holds the fail log registers and their read path,
+``hmb_csr_uc`` the registers that drive the microcode store port and the flag
+that holds a command behind a store write, and ``hmb_csr_rrf`` RRF_DATA,
+RRF_FLAGS and the RRF_CMD access with its range check. RRF_ADDR, the rest of the map, the
+decode, the command and the error and interrupt flags stay in ``hmb_csr``.
 
 The TAP consists of the controller (``hmb_tap_fsm``), the instruction and data
 registers in ``hmb_tap``, and the crossing into ``clk`` (``hmb_tap_cdc``). Its

@@ -199,7 +199,7 @@ module hmb_csr_eqy
   assign uc_word         = uc.we ? uc.word : 1'b0;
   assign uc_wdata        = uc.wdata;
   assign uc_strb         = uc.strb;
-  assign probe_read_word = u_csr.uc_read_q ? uc.word : 1'b0;
+  assign probe_read_word = u_csr.uc_reading ? uc.word : 1'b0;
 
   hmb_csr #(
       .FAIL_LOG_EN(1'b1),

@@ -36,12 +36,9 @@ module hmb_csr
   localparam int unsigned WORD_W = 32;
   localparam int unsigned STRB_W = WORD_W / 8;
   localparam int unsigned INDEX_W = REG_AW - 2;
-  localparam int unsigned NUM_SPARES = SPARE_ROWS + SPARE_COLS;
-  localparam int unsigned FIELD_W = WORD_W / 2;
   localparam int unsigned CNT_W = 16;
   localparam int unsigned ERR_W = ERR_FUSE + 1;
   localparam int unsigned TAG_COUNT_W = $clog2(NUM_SLOTS + 1);
-  localparam int unsigned RRF_OP_W = 8;
   localparam int unsigned ENTRY_W = 5;
   localparam int unsigned FUSE_BAD = 16;
   localparam int unsigned FLOG_DROPPED = 16;
@@ -56,10 +53,6 @@ module hmb_csr
   localparam logic [WORD_W-1:0] CONFIG_VALUE = (NUM_COLLARS << CFG_COLLARS)
       | (NUM_SLOTS << CFG_SLOTS) | (WORD_W'(FAIL_LOG_EN) << CFG_FAIL_LOG)
       | (WORD_W'(FUSE_EN) << CFG_FUSE) | (WORD_W'(TAP_EN) << CFG_TAP);
-
-  // RRF_CMD codes
-  localparam logic [RRF_OP_W-1:0] RRF_OP_READ = 8'd1;
-  localparam logic [RRF_OP_W-1:0] RRF_OP_WRITE = 8'd2;
 
   localparam logic [BUDGET_W-1:0] BUDGET_RESET = '1;
 
@@ -125,15 +118,6 @@ module hmb_csr
     SEL_FLOG_DATA,
     SEL_FUSE_STATUS
   } reg_sel_e;
-
-  typedef enum logic [1:0] {
-    RRF_IDLE,
-    RRF_CHECK,
-    RRF_REQUEST,
-    RRF_READ
-  } rrf_state_e;
-
-  typedef spare_t [NUM_SPARES-1:0] spare_array_t;
 
   // ===========================================================================
   // Helpers
@@ -249,54 +233,44 @@ module hmb_csr
   // ===========================================================================
   // Register state
   // ===========================================================================
-  logic                                         ctrl_abort_stop_q;
-  logic                                         ctrl_irq_en_q;
-  logic         [      ERR_W-1:0]               error_q;
-  logic                                         irq_done_q;
-  logic         [   BUDGET_W-1:0]               budget_q;
-  logic         [MAX_COLLARS-1:0]               enable_q;
-  opcode_e                                      cmd_q;
-  logic         [  NUM_SLOTS-1:0]               tag_err_q;
-  logic         [      CNT_W-1:0]               cnt_tagerr_q;
-  logic                                         load_error_q;
-  logic                                         load_busy_q;
-  logic         [   COLLAR_W-1:0]               rrf_addr_q;
-  spare_array_t                                 spare_q;
-  rrf_state_e                                   rrf_state_q;
-  logic                                         rrf_we_q;
-  logic                                         rrf_refused;
-  logic         [ FLOG_CNT_W-1:0]               flog_stop_n;
-  logic         [ FLOG_CNT_W-1:0]               flog_count;
-  logic         [      CNT_W-1:0]               flog_dropped;
-  logic         [    FLOG_AW-1:0]               flog_ptr;
-  logic                                         flog_read;
-  logic                                         flog_fetch;
-  logic                                         flog_held;
-  logic                                         flog_done;
-  logic                                         flog_done_tap;
-  logic         [     WORD_W-1:0]               flog_word;
+  logic                                    ctrl_abort_stop_q;
+  logic                                    ctrl_irq_en_q;
+  logic    [      ERR_W-1:0]               error_q;
+  logic                                    irq_done_q;
+  logic    [   BUDGET_W-1:0]               budget_q;
+  logic    [MAX_COLLARS-1:0]               enable_q;
+  opcode_e                                 cmd_q;
+  logic    [  NUM_SLOTS-1:0]               tag_err_q;
+  logic    [      CNT_W-1:0]               cnt_tagerr_q;
+  logic                                    load_error_q;
+  logic                                    load_busy_q;
+  logic    [   COLLAR_W-1:0]               rrf_addr_q;
+  logic    [     WORD_W-1:0]               rrf_data;
+  logic    [     WORD_W-1:0]               rrf_flags;
+  logic                                    rrf_refused;
+  logic    [ FLOG_CNT_W-1:0]               flog_stop_n;
+  logic    [ FLOG_CNT_W-1:0]               flog_count;
+  logic    [      CNT_W-1:0]               flog_dropped;
+  logic    [    FLOG_AW-1:0]               flog_ptr;
+  logic                                    flog_read;
+  logic                                    flog_fetch;
+  logic                                    flog_held;
+  logic                                    flog_done;
+  logic                                    flog_done_tap;
+  logic    [     WORD_W-1:0]               flog_word;
 
   // ===========================================================================
   // Read decode and access rules
   // ===========================================================================
-  logic         [     WORD_W-1:0]               rd_data;
-  logic                                         read_only;
-  logic                                         idle_only;
-  logic                                         req_err;
-  logic                                         write_en;
-  logic         [MAX_COLLARS-1:0][STATUS_W-1:0] mem_status;
-  logic         [     WORD_W-1:0]               status_word;
-  logic         [ NUM_SPARES-1:0]               fresh;
-  logic         [ NUM_SPARES-1:0][ FIELD_W-1:0] spare_fields;
+  logic    [     WORD_W-1:0]               rd_data;
+  logic                                    read_only;
+  logic                                    idle_only;
+  logic                                    req_err;
+  logic                                    write_en;
+  logic    [MAX_COLLARS-1:0][STATUS_W-1:0] mem_status;
+  logic    [     WORD_W-1:0]               status_word;
 
   assign mem_status = run.mem_status & STATUS_MASK;
-
-  always_comb begin
-    for (int s = 0; s < NUM_SPARES; s++) begin
-      fresh[s]        = spare_q[s].fresh;
-      spare_fields[s] = {spare_q[s].valid, spare_q[s].fused, spare_q[s].addr};
-    end
-  end
 
   always_comb begin
     status_word                   = '0;
@@ -380,10 +354,10 @@ module hmb_csr
         idle_only = 1'b1;
       end
       SEL_RRF_DATA: begin
-        rd_data = spare_fields[2*req_entry[1:0]+:2];
+        rd_data = rrf_data;
       end
       SEL_RRF_FLAGS: begin
-        rd_data[NUM_SPARES-1:0] = fresh;
+        rd_data = rrf_flags;
       end
       SEL_FLOG_CTRL: begin
         rd_data[FLOG_CNT_W-1:0] = flog_stop_n;
@@ -463,8 +437,9 @@ module hmb_csr
   logic [WORD_W-1:0] rdata_q;
   logic              err_q;
   logic              uc_read;
-  logic              uc_done_q;
-  logic              uc_tap_q;
+  logic              uc_done;
+  logic              uc_done_tap;
+  logic [WORD_W-1:0] uc_word;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -474,17 +449,17 @@ module hmb_csr
       err_q     <= 1'b0;
     end else begin
       apb_ack_q <= (apb_take & ~flog_fetch & ~uc_read) | (flog_done & ~flog_done_tap)
-          | (uc_done_q & ~uc_tap_q);
+          | (uc_done & ~uc_done_tap);
       tap_ack_q <= (tap_take & ~flog_fetch & ~uc_read) | (flog_done & flog_done_tap)
-          | (uc_done_q & uc_tap_q);
+          | (uc_done & uc_done_tap);
       if (take) begin
         rdata_q <= (req_write | req_err) ? '0 : rd_data;
         err_q   <= req_err;
       end else if (flog_done) begin
         rdata_q <= flog_word;
         err_q   <= 1'b0;
-      end else if (uc_done_q) begin
-        rdata_q <= uc.rdata;
+      end else if (uc_done) begin
+        rdata_q <= uc_word;
         err_q   <= 1'b0;
       end
     end
@@ -552,6 +527,7 @@ module hmb_csr
   logic    cmd_wait_next;
 
   logic    uc_ready;
+  logic    uc_program_ok;
 
   assign cmd_write = write_en & (req_sel == SEL_CMD) & req_wstrb[0];
   assign cmd_send = (cmd_write | cmd_wait_q) & uc_ready;
@@ -562,7 +538,7 @@ module hmb_csr
   // write, because the scheduler sees it only after BUSY may have fallen.
   assign cmd_opcode = cmd_wait_q ? cmd_q : opcode_e'(req_wdata[3:0]);
   assign cmd_busy = cmd_wait_q ? cmd_busy_q : busy_q;
-  assign cmd_refused = (~uc.program_ok & (cmd_opcode inside {OPC_TEST, OPC_REPAIR, OPC_DIAG}))
+  assign cmd_refused = (~uc_program_ok & (cmd_opcode inside {OPC_TEST, OPC_REPAIR, OPC_DIAG}))
       | (cmd_busy & ~(cmd_opcode inside {OPC_ABORT, OPC_RESUME}));
   assign cmd_valid_next = cmd_send & ~cmd_refused;
   assign cmd_wait_next = (cmd_write | cmd_wait_q) & ~uc_ready;
@@ -676,179 +652,63 @@ module hmb_csr
   // ===========================================================================
   // Microcode store port
   // ===========================================================================
-  // Every signal to the sequencer comes from a register and the sequencer
-  // registers its readback, so no path runs from here through the store and
-  // back within a cycle. The sequencer merges the write strobes itself and
-  // writes the store in the cycle after the write is taken. A read samples
-  // the readback two cycles after it is taken.
-  logic              uc_access;
-  logic              uc_we_q;
-  logic              uc_read_q;
-  logic [ELEM_W-1:0] uc_elem_q;
-  logic              uc_word_q;
-  logic [WORD_W-1:0] uc_wdata_q;
-  logic [STRB_W-1:0] uc_strb_q;
+  logic uc_access;
+  logic uc_reading;
 
   assign uc_access = take & ~req_err & (req_sel == SEL_UC);
-  assign uc_read   = uc_access & ~req_write;
+  assign uc_wait   = uc_reading | uc_done;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      uc_we_q    <= 1'b0;
-      uc_read_q  <= 1'b0;
-      uc_done_q  <= 1'b0;
-      uc_tap_q   <= 1'b0;
-      uc_elem_q  <= '0;
-      uc_word_q  <= 1'b0;
-      uc_wdata_q <= '0;
-      uc_strb_q  <= '0;
-    end else begin
-      uc_we_q   <= uc_access & req_write;
-      uc_read_q <= uc_read;
-      uc_done_q <= uc_read_q;
-      if (uc_access) begin
-        uc_tap_q   <= ~apb_take;
-        uc_elem_q  <= req_addr[3+:ELEM_W];
-        uc_word_q  <= req_addr[2];
-        uc_wdata_q <= req_wdata;
-        uc_strb_q  <= req_wstrb;
-      end
-    end
-  end
-
-  assign uc_wait  = uc_read_q | uc_done_q;
-  assign uc.we    = uc_we_q;
-  assign uc.elem  = uc_elem_q;
-  assign uc.word  = uc_word_q;
-  assign uc.wdata = uc_wdata_q;
-  assign uc.strb  = uc_strb_q;
-
-  // A command is sent when the tables will be current in the cycle it
-  // reaches the scheduler. The sequencer's ready_next cannot see a write
-  // still on its way, so that write holds the command here.
-  assign uc_ready = uc.ready_next & ~uc_we_q;
-
-  // the current-table flag serves the checkers only
-  logic unused_ready;
-  assign unused_ready = uc.ready;
+  hmb_csr_uc u_uc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .uc_access (uc_access),
+      .req_write (req_write),
+      .req_tap   (tap_take),
+      .req_elem  (req_addr[3+:ELEM_W]),
+      .req_word  (req_addr[2]),
+      .req_wdata (req_wdata),
+      .req_wstrb (req_wstrb),
+      .uc        (uc),
+      .ready     (uc_ready),
+      .program_ok(uc_program_ok),
+      .read      (uc_read),
+      .reading   (uc_reading),
+      .done      (uc_done),
+      .done_tap  (uc_done_tap),
+      .done_word (uc_word)
+  );
 
   // ===========================================================================
   // Repair register file access
   // ===========================================================================
-  // A write spends one cycle in RRF_CHECK, where the spares it marks valid are
-  // compared with the memory size of RRF_ADDR. The size is read from the
-  // descriptor table into a register first, so the table and the compares sit
-  // in separate cycles. RRF_ADDR cannot change while the access runs, and the
-  // size register has caught up with it by the check cycle.
-  logic                      rrf_start;
-  logic                      rrf_beyond;
-  logic         [ROWS_W-1:0] rrf_rows_q;
-  logic         [ROWS_W-1:0] rrf_width_q;
-  spare_array_t              spare_next;
-
-  assign rrf_start = write_en & (req_sel == SEL_RRF_CMD) & req_wstrb[0]
-      & ((req_wdata[RRF_OP_W-1:0] == RRF_OP_READ) | (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE));
-  assign rrf_busy = rrf_state_q != RRF_IDLE;
-
-  always_ff @(posedge clk) begin
-    rrf_rows_q  <= desc_of(rrf_addr_q).rows;
-    rrf_width_q <= ROWS_W'(desc_of(rrf_addr_q).width);
-  end
-
-  always_comb begin
-    rrf_beyond = 1'b0;
-    for (int s = 0; s < NUM_SPARES; s++) begin
-      if (spare_q[s].valid) begin
-        if (s < SPARE_ROWS) begin
-          rrf_beyond = rrf_beyond | (ROWS_W'(spare_q[s].addr) >= rrf_rows_q);
-        end else begin
-          rrf_beyond = rrf_beyond | (ROWS_W'(spare_q[s].addr) >= rrf_width_q);
-        end
-      end
-    end
-  end
-
-  assign rrf_refused = (rrf_state_q == RRF_CHECK) & rrf_beyond;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rrf_state_q <= RRF_IDLE;
-      rrf_we_q    <= 1'b0;
-    end else begin
-      case (rrf_state_q)
-        RRF_IDLE: begin
-          if (rrf_start) begin
-            rrf_we_q <= req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE;
-            if (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE) begin
-              rrf_state_q <= RRF_CHECK;
-            end else begin
-              rrf_state_q <= RRF_REQUEST;
-            end
-          end
-        end
-        RRF_CHECK: begin
-          rrf_state_q <= rrf_beyond ? RRF_IDLE : RRF_REQUEST;
-        end
-        RRF_REQUEST: begin
-          if (rrf.gnt) begin
-            rrf_state_q <= rrf_we_q ? RRF_IDLE : RRF_READ;
-          end
-        end
-        RRF_READ: begin
-          if (rrf.rvalid) begin
-            rrf_state_q <= RRF_IDLE;
-          end
-        end
-        default: begin
-          rrf_state_q <= RRF_IDLE;
-        end
-      endcase
-    end
-  end
-
-  // RRF_DATA holds spares 2i and 2i + 1, RRF_FLAGS the fresh flags
-  always_comb begin
-    logic [FIELD_W-1:0] field;
-    logic [FIELD_W-1:0] mask;
-    field      = '0;
-    mask       = '0;
-    spare_next = spare_q;
-    if (rrf_state_q == RRF_READ && rrf.rvalid) begin
-      spare_next = spare_array_t'(rrf.rdata);
-    end else if (write_en && req_sel == SEL_RRF_DATA) begin
-      for (int s = 0; s < NUM_SPARES; s++) begin
-        if (req_entry[1:0] == 2'(s / 2)) begin
-          field = req_wdata[FIELD_W*(s%2)+:FIELD_W];
-          mask = req_mask[FIELD_W*(s%2)+:FIELD_W];
-          field = (spare_fields[s] & ~mask) | (field & mask);
-          spare_next[s].valid = field[FIELD_W-1];
-          spare_next[s].fused = field[FIELD_W-2];
-          spare_next[s].addr = field[ROW_W-1:0];
-        end
-      end
-    end else if (write_en && req_sel == SEL_RRF_FLAGS && req_wstrb[0]) begin
-      for (int s = 0; s < NUM_SPARES; s++) begin
-        spare_next[s].fresh = req_wdata[s];
-      end
-    end
-  end
-
+  // Writes to RRF_ADDR are held while an RRF_CMD access runs, which keeps
+  // the collar of the access and of its range check fixed.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rrf_addr_q <= '0;
-      spare_q    <= '0;
     end else begin
       if (write_en && req_sel == SEL_RRF_ADDR && req_wstrb[0]) begin
         rrf_addr_q <= req_wdata[COLLAR_W-1:0];
       end
-      spare_q <= spare_next;
     end
   end
 
-  assign rrf.req   = rrf_state_q == RRF_REQUEST;
-  assign rrf.we    = rrf_we_q;
-  assign rrf.addr  = rrf_addr_q;
-  assign rrf.wdata = rrf_word_t'(spare_q);
+  hmb_csr_rrf u_rrf (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cmd_write  (write_en & (req_sel == SEL_RRF_CMD) & req_wstrb[0]),
+      .data_write (write_en & (req_sel == SEL_RRF_DATA)),
+      .flags_write(write_en & (req_sel == SEL_RRF_FLAGS) & req_wstrb[0]),
+      .entry      (req_entry[1:0]),
+      .req_wdata  (req_wdata),
+      .req_mask   (req_mask),
+      .collar     (rrf_addr_q),
+      .rrf        (rrf),
+      .data       (rrf_data),
+      .flags      (rrf_flags),
+      .busy       (rrf_busy),
+      .refused    (rrf_refused)
+  );
 
   // word offset bits of the byte address
   logic unused_addr;
