@@ -184,7 +184,7 @@ def catcher(file, text):
     if re.search(r"OPC_LOAD|accept_load", text):
         return TOP % "fail_attribution"
     if re.search(r"RRF|rrf", text):
-        return RRF_CMD if file.endswith("hmb_csr.sv") else TOP % "end_to_end_repair"
+        return RRF_CMD if file.endswith(("hmb_csr.sv", "hmb_csr_rrf.sv")) else TOP % "end_to_end_repair"
     return CATCHER[unit]
 
 
