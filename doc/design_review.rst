@@ -170,3 +170,18 @@ The findings and their status are listed in the table below.
      - Medium
      - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
      - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. ``make pnr PNR_UNIT=ra2``: no global routing overflow at 30%, detailed routing at 1,093 violations after three passes and 8.6 GB when it was stopped. ``make pnr PNR_UNIT=ra1_0``: killed at 7.4 GB in the first detailed routing pass beside the RA2 run. Neither has reached the end.
+   * - R-30
+     - In the routed RA1 slice 0 (``make pnr PNR_UNIT=ra1_0``) the path from input ``abort_stop_en`` through one AND gate to output ``halt`` missed setup by 57.8 ps at the slow corner. CTRL.ABORT_STOP passed the register file, the scheduler and RA1 into the sequencer's end decision in one cycle, and the scheduler passed its STOPPED and BUSY status on in the same cycle from their sources in other units. The path was also charged the unit's own clock latency, because its input delay starts at the earliest register clock (190 ps into the tree) while its output delay keeps the ideal edge.
+     - Medium
+     - ``halt`` is registered with CTRL.ABORT_STOP applied ahead of the flop, the scheduler registers ABORT_STOP, STOPPED and its power-on busy, and the ``busy`` port is the OR of the scheduler's and the register file's flops in ``hmb_ctrl``. The cycles are given in interface 5.1 and the CTRL row of the register map. The port-to-port budgets that stay are widened by the unit's clock arrival (R-31).
+     - ``make pnr PNR_UNIT=ra1_0``: no input-to-output path, setup +86.4 ps at the slow corner, hold +22.3 ps and +29.2 ps, every net routed, no DRC violation. The RA bench ``early_abort_and_halt``, ``test_must_repair[early_abort_stop]``, ``test_status_timing`` (``abort_stop_timing``, ``diag_stop_status``, ``power_on_busy``), ``test_chain_timing`` and the checker ``a_halt_irreparable``.
+   * - R-31
+     - Every port-to-port path that a layout unit keeps (the collar's functional path, the register file grant, RA2's slot release, the scheduler's register file request, the reset paths of the access and fuse units) was launched at the unit's earliest register clock and captured at the ideal edge, so the unit's clock latency, about 100 ps in a collar and 190 ps in RA1, was charged to a path that neither starts nor ends at one of its registers.
+     - Medium
+     - ``syn/pnr/hold.tcl`` widens each budget of ``syn/hmb_top.sdc`` by the latest clock arrival at the reference pin whenever it takes the reference, from the budgets saved at the first repair, and ``syn/pnr/signoff.tcl`` does the same on the extracted parasitics. The signoff reports each unit's worst input-to-output path at both corners, and ``syn/pnr_report.py`` puts it in the layout table.
+     - ``make pnr`` (the port-to-port columns of the layout table), for example collar 0 at +208.7 ps at the slow corner on ``hop_cmd`` to ``mem_req`` with its 500 ps share. A small OpenSTA case outside the make targets showed the widened budget cancelling the reference latency exactly.
+   * - R-32
+     - A command whose write the register file took in the last cycle of BUSY reached the scheduler one cycle later, found it idle and ran, although interface 5.1 says that a command written while BUSY is set is ignored and a STATUS read in that cycle returned BUSY set.
+     - Low
+     - The register file refuses every command but ABORT and RESUME that it takes while BUSY is set, with ERROR.CMD, and interface 5.1 now names the cycle in which a command is judged and the cycles of BUSY, IRQ.DONE and ERROR.CMD around it.
+     - ``test_status_timing`` (``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``, ``command_at_first_idle_read``, ``command_before_first_idle_read``, ``refused_while_busy``, ``refused_when_idle``, ``power_on_first_command``).
