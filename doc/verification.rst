@@ -1210,6 +1210,10 @@ The design review cases covered at the top level are listed below.
      - ``end_to_end_repair``, ``abort_and_commands``, ``abort_repair_third_round``
    * - R-13
      - ``tap_resets``, ``tap_reset_mid_march``
+   * - R-30
+     - ``early_abort_stop``, ``abort_stop_timing``, ``diag_stop_status``, ``power_on_busy``
+   * - R-32
+     - ``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``, ``command_at_first_idle_read``, ``command_before_first_idle_read``
 
 R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
 there alone. R-9 and R-10 are covered by synthesis runs and R-13 also by the
