@@ -169,7 +169,7 @@ The findings and their status are listed in the table below.
      - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
      - Medium
      - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
-     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. ``make pnr PNR_UNIT=ra2``: no global routing overflow at 30%, detailed routing at 1,093 violations after three passes and 8.6 GB when it was stopped. ``make pnr PNR_UNIT=ra1_0``: killed at 7.4 GB in the first detailed routing pass beside the RA2 run. Neither has reached the end.
+     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. ``make pnr PNR_UNIT=ra2``: no global routing overflow at 30%, detailed routing at 1,093 violations after three passes and 8.6 GB when it was stopped. ``make pnr PNR_UNIT=ra1_0``: killed at 7.4 GB in the first detailed routing pass beside the RA2 run. On this release's RTL and SDC, routed alone with 8 threads, both reached the end with every net routed and no DRC violation: RA2 in 0:32:26 at 9.7 GB (setup +125.5 ps, hold +45.4 ps), RA1 slice 0 in 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps).
    * - R-30
      - In the routed RA1 slice 0 (``make pnr PNR_UNIT=ra1_0``) the path from input ``abort_stop_en`` through one AND gate to output ``halt`` missed setup by 57.8 ps at the slow corner. CTRL.ABORT_STOP passed the register file, the scheduler and RA1 into the sequencer's end decision in one cycle, and the scheduler passed its STOPPED and BUSY status on in the same cycle from their sources in other units. The path was also charged the unit's own clock latency, because its input delay starts at the earliest register clock (190 ps into the tree) while its output delay keeps the ideal edge.
      - Medium

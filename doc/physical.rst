@@ -1128,3 +1128,222 @@ pass slower, so the floorplan is kept.
 The layout runs share the machine with other builds. At a load of 25 to 30 on
 eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
 wall time by the same factor. The cores column of the step table shows this.
+
+The units of this release's layout table ran as listed below, with the
+wall time and peak memory of each group of flow steps. ``make pnr-report``
+lists every flow step with its cores. RA1 slice 0, RA2 and the sequencer ran
+with 8 router threads, each beside small units and tests only, and the other
+units with 2 cores each, one or two at a time.
+
+.. list-table:: Layout run time and peak memory by step group (``make pnr``)
+   :header-rows: 1
+
+   * - Unit
+     - Synthesis
+     - Floorplan
+     - Placement
+     - Clock tree
+     - Global route
+     - Detailed route
+     - Fill and report
+   * - RA1 slice 0
+     - 0:02:29, 0.3 GB
+     - 0:00:29, 0.4 GB
+     - 0:06:20, 0.8 GB
+     - 0:00:46, 0.6 GB
+     - 0:04:32, 1.1 GB
+     - 1:00:18, 12.0 GB
+     - 0:01:58, 1.3 GB
+   * - RA2
+     - 0:01:03, 0.3 GB
+     - 0:00:29, 0.4 GB
+     - 0:03:32, 0.8 GB
+     - 0:00:24, 0.6 GB
+     - 0:02:11, 0.9 GB
+     - 0:23:20, 9.7 GB
+     - 0:01:26, 1.1 GB
+   * - Sequencer, generators
+     - 0:00:49, 0.3 GB
+     - 0:01:06, 0.4 GB
+     - 0:02:43, 0.8 GB
+     - 0:00:23, 0.6 GB
+     - 0:02:12, 1.0 GB
+     - 0:29:21, 10.7 GB
+     - 0:01:05, 1.1 GB
+   * - Scheduler
+     - 0:00:24, 0.3 GB
+     - 0:00:25, 0.3 GB
+     - 0:01:06, 0.5 GB
+     - 0:00:21, 0.4 GB
+     - 0:01:50, 0.6 GB
+     - 0:18:33, 2.9 GB
+     - 0:00:51, 0.5 GB
+   * - Access
+     - 0:00:27, 0.3 GB
+     - 0:00:25, 0.3 GB
+     - 0:01:06, 0.5 GB
+     - 0:00:22, 0.4 GB
+     - 0:01:44, 0.5 GB
+     - 0:10:14, 2.8 GB
+     - 0:00:33, 0.5 GB
+   * - Repair register file
+     - 0:00:13, 0.3 GB
+     - 0:00:43, 0.3 GB
+     - 0:01:39, 0.4 GB
+     - 0:00:31, 0.4 GB
+     - 0:01:30, 0.5 GB
+     - 0:14:54, 2.0 GB
+     - 0:00:33, 0.4 GB
+   * - Fuse
+     - 0:00:27, 0.3 GB
+     - 0:00:41, 0.3 GB
+     - 0:01:44, 0.5 GB
+     - 0:00:30, 0.4 GB
+     - 0:03:40, 0.5 GB
+     - 0:19:47, 2.7 GB
+     - 0:00:28, 0.5 GB
+   * - Fail log
+     - 0:00:18, 0.3 GB
+     - 0:00:42, 0.3 GB
+     - 0:01:26, 0.4 GB
+     - 0:00:33, 0.3 GB
+     - 0:00:57, 0.5 GB
+     - 0:08:25, 1.7 GB
+     - 0:00:26, 0.4 GB
+   * - Distribution
+     - 0:00:26, 0.3 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:32, 0.6 GB
+     - 0:00:10, 0.4 GB
+     - 0:02:25, 0.5 GB
+     - 0:09:27, 2.8 GB
+     - 0:00:32, 0.5 GB
+   * - Collar 0
+     - 0:00:12, 0.3 GB
+     - 0:00:24, 0.3 GB
+     - 0:00:43, 0.4 GB
+     - 0:00:12, 0.3 GB
+     - 0:00:23, 0.4 GB
+     - 0:03:07, 1.2 GB
+     - 0:00:40, 0.4 GB
+   * - Collar 1
+     - 0:00:21, 0.3 GB
+     - 0:00:20, 0.3 GB
+     - 0:01:24, 0.4 GB
+     - 0:00:38, 0.3 GB
+     - 0:01:08, 0.4 GB
+     - 0:08:17, 1.3 GB
+     - 0:01:29, 0.4 GB
+   * - Collar 2
+     - 0:00:33, 0.3 GB
+     - 0:00:46, 0.3 GB
+     - 0:01:16, 0.4 GB
+     - 0:00:37, 0.3 GB
+     - 0:01:20, 0.4 GB
+     - 0:08:42, 1.5 GB
+     - 0:00:49, 0.4 GB
+   * - Collar 3
+     - 0:00:22, 0.3 GB
+     - 0:00:28, 0.3 GB
+     - 0:01:13, 0.4 GB
+     - 0:00:25, 0.3 GB
+     - 0:01:11, 0.4 GB
+     - 0:06:54, 1.6 GB
+     - 0:00:41, 0.4 GB
+   * - Collar 4
+     - 0:00:10, 0.3 GB
+     - 0:00:33, 0.3 GB
+     - 0:00:40, 0.4 GB
+     - 0:00:11, 0.3 GB
+     - 0:00:23, 0.4 GB
+     - 0:02:14, 1.2 GB
+     - 0:00:24, 0.4 GB
+   * - Collar 5
+     - 0:00:12, 0.3 GB
+     - 0:00:21, 0.3 GB
+     - 0:00:38, 0.4 GB
+     - 0:00:10, 0.3 GB
+     - 0:00:43, 0.4 GB
+     - 0:07:47, 1.6 GB
+     - 0:00:45, 0.4 GB
+   * - Collar 6
+     - 0:00:10, 0.3 GB
+     - 0:00:27, 0.3 GB
+     - 0:01:31, 0.4 GB
+     - 0:00:10, 0.3 GB
+     - 0:00:37, 0.4 GB
+     - 0:02:10, 1.3 GB
+     - 0:00:19, 0.4 GB
+   * - Collar 7
+     - 0:00:09, 0.3 GB
+     - 0:00:20, 0.3 GB
+     - 0:00:28, 0.4 GB
+     - 0:00:08, 0.3 GB
+     - 0:00:21, 0.4 GB
+     - 0:04:26, 1.6 GB
+     - 0:00:27, 0.4 GB
+   * - Collar 8
+     - 0:00:11, 0.3 GB
+     - 0:00:22, 0.3 GB
+     - 0:00:37, 0.4 GB
+     - 0:00:10, 0.4 GB
+     - 0:00:26, 0.4 GB
+     - 0:05:46, 1.6 GB
+     - 0:00:38, 0.4 GB
+   * - Collar 9
+     - 0:00:15, 0.3 GB
+     - 0:00:35, 0.3 GB
+     - 0:00:51, 0.4 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:46, 0.4 GB
+     - 0:02:26, 1.2 GB
+     - 0:00:28, 0.4 GB
+   * - Collar 10
+     - 0:00:12, 0.3 GB
+     - 0:00:26, 0.3 GB
+     - 0:00:41, 0.4 GB
+     - 0:00:19, 0.3 GB
+     - 0:00:35, 0.4 GB
+     - 0:04:14, 1.4 GB
+     - 0:00:25, 0.4 GB
+   * - Collar 11
+     - 0:00:10, 0.3 GB
+     - 0:00:27, 0.3 GB
+     - 0:00:38, 0.4 GB
+     - 0:00:18, 0.3 GB
+     - 0:00:43, 0.4 GB
+     - 0:04:52, 3.2 GB
+     - 0:00:22, 0.4 GB
+   * - Collar 12
+     - 0:00:08, 0.3 GB
+     - 0:00:19, 0.3 GB
+     - 0:00:31, 0.4 GB
+     - 0:00:09, 0.3 GB
+     - 0:00:22, 0.4 GB
+     - 0:02:23, 1.3 GB
+     - 0:00:19, 0.4 GB
+   * - Collar 13
+     - 0:00:09, 0.3 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:30, 0.4 GB
+     - 0:00:10, 0.3 GB
+     - 0:00:29, 0.4 GB
+     - 0:03:24, 1.6 GB
+     - 0:00:18, 0.4 GB
+   * - Collar 14
+     - 0:00:07, 0.3 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:40, 0.4 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:23, 0.4 GB
+     - 0:01:44, 1.2 GB
+     - 0:00:25, 0.4 GB
+   * - Collar 15
+     - 0:00:13, 0.3 GB
+     - 0:00:25, 0.3 GB
+     - 0:00:42, 0.4 GB
+     - 0:00:13, 0.3 GB
+     - 0:00:40, 0.4 GB
+     - 0:06:28, 1.4 GB
+     - 0:00:53, 0.4 GB
+

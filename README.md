@@ -197,20 +197,20 @@ timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
 pnr half of `make synth`) on the RTL of this release, on a machine shared
-with other builds, layout runs and the CI run.
+with layout runs and tests.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 144,427 |
-| Flops | 19,613 |
+| Cells | 143,778 |
+| Flops | 19,617 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 21,488 um2 |
+| Area | 21,437 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 2,026 s at 0.85 GB, timing 33 s at 0.94 GB, units 16 s at 1.33 GB |
+| Run time, peak memory | netlist 1,605 s at 0.87 GB, timing 95 s at 0.94 GB, units 41 s at 1.32 GB |
 
-This release audited RA1 and RA2 for area (`doc/physical.rst`, sections 4.4
+The previous release audited RA1 and RA2 for area (`doc/physical.rst`, sections 4.4
 and 4.5), sized the fail return of the test bus to the memory widths of its
 collars (section 4.8), registered the microcode store readback in the
 sequencer (section 3.5), and left out the buffers that the flow put on every
@@ -219,25 +219,28 @@ take an OR over the ports instead of a priority multiplexer, and the publish
 stage takes its holes from the insert targets. RA2's evaluators keep only
 their best ordering, which the emitter replays, and its state copy keeps the
 row and IO bits of the widest memory of the build. The cells, flops and area
-of each unit before (the previous release's RTL) and after (this release's
-RTL) are given below, both from `make synth-pnr`.
+of each unit before (the RTL before that audit) and after (this release's
+RTL) are given below, both from `make synth-pnr`. The top level holds the OR
+gate of the `busy` port, between the scheduler and the register file, and
+two tie cells. The units whose RTL this release left unchanged differ by up
+to 4% from the previous release's run of the same RTL.
 
 | Unit | Cells before | Cells after | Flops before | Flops after | Area before (um2) | Area after (um2) | Worst register path slack after |
 |---|---|---|---|---|---|---|---|
 | collars | 20,909 | 17,981 | 2,201 | 2,201 | 2,625 | 2,414 | +1,440 ps |
 | test bus | 5,467 | 4,928 | 2,900 | 2,858 | 1,324 | 1,270 | +1,594 ps |
-| scheduler | 6,539 | 5,436 | 958 | 958 | 852 | 774 | +890 ps |
-| sequencer, generators | 25,931 | 25,753 | 2,718 | 2,741 | 3,631 | 3,619 | +1,046 ps |
-| RA1 slice 0 | 28,770 | 24,444 | 2,888 | 2,801 | 3,769 | 3,381 | +853 ps |
-| RA1 slice 1 | 29,221 | 24,572 | 2,888 | 2,801 | 3,802 | 3,377 | +875 ps |
-| RA2 | 29,775 | 22,558 | 3,251 | 1,863 | 4,122 | 2,904 | +1,093 ps |
-| repair register file | 1,624 | 1,080 | 255 | 255 | 470 | 427 | +999 ps |
-| distribution | 7,111 | 6,933 | 1,316 | 1,316 | 1,007 | 996 | +981 ps |
-| access | 4,531 | 4,188 | 571 | 616 | 583 | 562 | +904 ps |
-| fuse | 6,122 | 6,052 | 1,153 | 1,153 | 882 | 880 | +1,007 ps |
-| fail log | 500 | 500 | 50 | 50 | 886 | 886 | +1,404 ps |
-| top level | 451 | 2 | 0 | 0 | 33 | 0.1 | |
-| sum | 166,951 | 144,427 | 21,149 | 19,613 | 23,986 | 21,488 | |
+| scheduler | 6,539 | 5,409 | 958 | 961 | 852 | 774 | +937 ps |
+| sequencer, generators | 25,931 | 25,691 | 2,718 | 2,741 | 3,631 | 3,612 | +1,112 ps |
+| RA1 slice 0 | 28,770 | 24,272 | 2,888 | 2,801 | 3,769 | 3,356 | +863 ps |
+| RA1 slice 1 | 29,221 | 24,807 | 2,888 | 2,801 | 3,802 | 3,404 | +818 ps |
+| RA2 | 29,775 | 21,836 | 3,251 | 1,863 | 4,122 | 2,840 | +1,079 ps |
+| repair register file | 1,624 | 1,080 | 255 | 255 | 470 | 427 | +1,020 ps |
+| distribution | 7,111 | 6,933 | 1,316 | 1,316 | 1,007 | 996 | +1,004 ps |
+| access | 4,531 | 4,171 | 571 | 617 | 583 | 570 | +963 ps |
+| fuse | 6,122 | 6,167 | 1,153 | 1,153 | 882 | 889 | +1,042 ps |
+| fail log | 500 | 500 | 50 | 50 | 886 | 886 | +1,365 ps |
+| top level | 451 | 3 | 0 | 0 | 33 | 0.3 | |
+| sum | 166,951 | 143,778 | 21,149 | 19,617 | 23,986 | 21,437 | |
 
 The constant output buffers alone took 6,244 cells, measured by
 `make synth-pnr` on the previous release's RTL with and without them
@@ -324,76 +327,84 @@ because all 16 under one wrapper needed a die at 10% utilization for their
 6,735 ports, and its routing did not fit the machine's memory.
 
 Once the clock tree exists, a unit's input delays are taken from the
-earliest clock arrival at its registers (`doc/physical.rst`, section 3.3),
-because in the chip every unit input is launched by a register on the same
-clock tree. Every unit in the table below ran with that reference, on the
-previous release's RTL and SDC (the test bus on the release before it).
-This release changed the RTL of the sequencer, the access unit, the test
-bus, RA1 and RA2, and added the port-to-port budgets of `doc/physical.rst`
-(section 3.5) to the SDC of the collars, RA1, RA2, the repair register file,
-the scheduler, the fuse controller and the access unit, so none of these
-rows is a figure of this release's RTL.
+earliest clock arrival at its registers, and every port-to-port budget of
+the SDC is widened by the clock arrival at that register, so a path that
+crosses the unit from port to port is neither charged nor credited with the
+unit's own clock latency (`doc/physical.rst`, sections 3.3 and 3.5). This
+release removed the port-to-port paths of the RA1 halt and of the
+scheduler's status and CTRL.ABORT_STOP pass-through, which leave their units
+from flops now. The signoff reports each unit's worst path from an input to
+an output at both corners, or none where the unit has no such path.
 
-This release's layout runs were RA1 slice 0 and RA2 on their audited RTL,
-with the SDC before the port-to-port budgets, routed at the same time with
-4 and 3 router threads. Neither reached the end.
+Every unit in the table below was laid out with this release's SDC and
+flow scripts. The sequencer, RA2, the scheduler, the access unit, the repair
+register file, the fuse controller and the distribution ran on the release
+tree. RA1 slice 0, the collars and the fail log ran on a tree whose files
+differ from it only in the access unit, the run interface and `hmb_ctrl`,
+none of which those units contain. Each large unit (RA1, RA2, the sequencer)
+was routed alone with `PNR_CORES=8`, beside small units with 2 cores and
+tests of at most a few GB, and the small units ran one or two at a time
+with 2 cores.
 
-| Unit | Global route | Detailed route | Peak memory | Run time to the stop |
-|---|---|---|---|---|
-| RA1 slice 0 | clean | killed by the kernel's out-of-memory handler 30% into the first pass, 3,924 violations open | 7.4 GB | 0:53:17 |
-| RA2 (30% utilization) | no overflow, 16.7% of the routing resources used | passes 1 to 3 ended with 7,536, 1,346 and 1,093 violations, stopped in the fourth pass to leave memory for the CI run | 8.6 GB | about 1:41:00 |
+Every unit below reached the end of the flow with every net routed, no
+router DRC violation and no negative setup or hold slack at either corner.
+Setup is given at the slow corner and hold at the fast corner, and the
+worst port-to-port path at both. The run times and peak memory of each flow
+step are in `doc/physical.rst`, section 6.
 
-| Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Utilization | Instances | Run time, peak memory |
-|---|---|---|---|---|---|---|---|
-| repair register file | 3,835, 0 | 0 | +324.4 ps, 0 | +11.0 ps, 0 | 45.6% | 3,020 | 0:40:05, 1.8 GB |
-| fail log | 1,833, 0 | 0 | +982.1 ps, 0 | +11.6 ps, 0 | 43.3% | 1,451 | 0:19:55, 1.7 GB |
-| fuse | 6,223, 0 | 0 | +618.7 ps, 0 | +30.6 ps, 0 | 42.0% | 6,170 | 0:30:26, 3.2 GB |
-| scheduler | 8,020, 0 | 0 | +261.4 ps, 0 | +30.8 ps, 0 | 41.4% | 7,860 | 0:20:21, 2.9 GB |
-| access | 5,500, 0 | 0 | +389.8 ps, 0 | +30.6 ps, 0 | 22.3% | 4,959 | 0:17:40, 2.8 GB |
-| test bus (previous release's run) | 19,623, 0 | 0 | +775 ps, 0 | +18.6 ps, 0 | 45.1% | 17,849 | 1:54:34, 8.2 GB |
-| distribution | 6,832, 0 | 0 | +805.6 ps, 0 | +46.8 ps, 0 | 40.7% | 6,907 | 0:18:02, 2.9 GB |
-| sequencer, generators | 26,041, 0 | 0 | -58.4 ps, -385.6 ps | -9.6 ps, -59.1 ps | 40.9% | 25,902 | 1:14:03, 8.9 GB |
-| collar 0 | 1,042, 0 | 0 | +415.7 ps, 0 | +33.2 ps, 0 | 41.2% | 991 | 0:05:40, 0.9 GB |
-| collar 1 | 1,317, 0 | 0 | +324.8 ps, 0 | +34.0 ps, 0 | 43.3% | 1,257 | 0:08:47, 1.1 GB |
-| collar 2 | 1,874, 0 | 0 | +336.5 ps, 0 | +34.1 ps, 0 | 43.6% | 1,766 | 0:10:45, 1.2 GB |
-| collar 3 | 1,819, 0 | 0 | +318.5 ps, 0 | +36.7 ps, 0 | 43.6% | 1,711 | 0:11:37, 1.2 GB |
-| collar 4 | 1,031, 0 | 0 | +415.6 ps, 0 | +36.1 ps, 0 | 43.0% | 957 | 0:05:40, 0.9 GB |
-| collar 5 | 1,854, 0 | 0 | +350.8 ps, 0 | +31.8 ps, 0 | 43.3% | 1,746 | 0:10:04, 1.1 GB |
-| collar 6 | 1,272, 0 | 0 | +367.5 ps, 0 | +32.9 ps, 0 | 43.1% | 1,225 | 0:05:14, 1.1 GB |
-| collar 7 | 1,883, 0 | 0 | +341.3 ps, 0 | +43.8 ps, 0 | 43.5% | 1,775 | 0:08:05, 1.3 GB |
-| collar 8 | 1,829, 0 | 0 | +267.9 ps, 0 | +33.7 ps, 0 | 43.3% | 1,721 | 0:08:16, 1.2 GB |
-| collar 9 | 1,068, 0 | 0 | +371.9 ps, 0 | +34.1 ps, 0 | 43.0% | 1,032 | 0:04:44, 2.2 GB |
-| collar 10 | 1,601, 0 | 0 | +318.0 ps, 0 | +34.0 ps, 0 | 43.4% | 1,517 | 0:05:48, 1.1 GB |
-| collar 11 | 1,823, 0 | 0 | +282.1 ps, 0 | +34.6 ps, 0 | 43.3% | 1,714 | 0:07:03, 1.2 GB |
-| collar 12 | 1,334, 0 | 0 | +334.0 ps, 0 | +33.1 ps, 0 | 42.4% | 1,274 | 0:04:42, 1.1 GB |
-| collar 13 | 1,850, 0 | 0 | +302.8 ps, 0 | +34.4 ps, 0 | 43.7% | 1,742 | 0:14:36, 1.2 GB |
-| collar 14 | 1,014, 0 | 0 | +387.6 ps, 0 | +34.1 ps, 0 | 43.2% | 978 | 0:09:37, 0.9 GB |
-| collar 15 | 1,882, 0 | 0 | +312.0 ps, 0 | +34.2 ps, 0 | 43.5% | 1,774 | 0:06:38, 1.2 GB |
+| Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Worst port-to-port path, slow | Worst port-to-port path, fast | Utilization | Instances | Run time, peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| RA1 slice 0 | 26,774, 0 | 0 | +86.4 ps, 0.0 | +29.2 ps, 0.0 | none | none | 40.5% | 26,961 | 1:16:52, 12.0 GB |
+| RA2 | 23,073, 0 | 0 | +125.5 ps, 0.0 | +45.4 ps, 0.0 | +125.5 ps, `fault_state[1774]` to `slot_released[0]` | +407.7 ps, `fault_state[1774]` to `slot_released[0]` | 30.5% | 22,022 | 0:32:26, 9.7 GB |
+| sequencer, generators | 26,811, 0 | 0 | +252.6 ps, 0.0 | +20.5 ps, 0.0 | none | none | 41.0% | 26,662 | 0:37:39, 10.7 GB |
+| scheduler | 7,968, 0 | 0 | +90.7 ps, 0.0 | +25.5 ps, 0.0 | +90.7 ps, `run_budget[7]` to `rrf_req` | +374.9 ps, `run_budget[7]` to `rrf_req` | 41.4% | 7,813 | 0:23:30, 2.9 GB |
+| access | 5,645, 0 | 0 | +65.0 ps, 0.0 | +30.8 ps, 0.0 | +65.0 ps, `rst_n` to `pready` | +185.4 ps, `rst_n` to `pready` | 22.2% | 5,106 | 0:14:51, 2.8 GB |
+| repair register file | 4,113, 0 | 0 | +164.0 ps, 0.0 | +29.9 ps, 0.0 | +164.0 ps, `req[4]` to `gnt[3]` | +410.8 ps, `req[4]` to `gnt[2]` | 47.0% | 3,295 | 0:20:02, 2.0 GB |
+| fuse | 6,220, 0 | 0 | +119.3 ps, 0.0 | +31.1 ps, 0.0 | +119.3 ps, `rst_n` to `efuse_prog` | +222.0 ps, `rst_n` to `efuse_prog` | 41.9% | 6,168 | 0:27:16, 2.7 GB |
+| fail log | 2,275, 0 | 0 | +982.1 ps, 0.0 | +29.2 ps, 0.0 | none | none | 44.7% | 1,893 | 0:12:48, 1.7 GB |
+| distribution | 6,832, 0 | 0 | +806.6 ps, 0.0 | +46.8 ps, 0.0 | none | none | 40.7% | 6,907 | 0:13:47, 2.8 GB |
+| collar 0 | 1,042, 0 | 0 | +208.7 ps, 0.0 | +33.3 ps, 0.0 | +208.7 ps, `hop_cmd[7]` to `mem_req` | +418.8 ps, `hop_cmd[7]` to `mem_req` | 41.4% | 991 | 0:05:40, 1.2 GB |
+| collar 1 | 1,317, 0 | 0 | +218.0 ps, 0.0 | +33.8 ps, 0.0 | +218.0 ps, `hop_cmd[26]` to `mem_req` | +439.3 ps, `hop_cmd[26]` to `mem_req` | 43.1% | 1,257 | 0:13:37, 1.3 GB |
+| collar 2 | 1,875, 0 | 0 | +202.1 ps, 0.0 | +33.6 ps, 0.0 | +202.1 ps, `hop_cmd[26]` to `mem_req` | +425.4 ps, `hop_cmd[26]` to `mem_req` | 43.6% | 1,767 | 0:14:03, 1.5 GB |
+| collar 3 | 1,819, 0 | 0 | +184.0 ps, 0.0 | +33.6 ps, 0.0 | +184.0 ps, `hop_cmd[7]` to `mem_we` | +421.4 ps, `hop_cmd[7]` to `mem_we` | 43.6% | 1,711 | 0:11:13, 1.6 GB |
+| collar 4 | 1,031, 0 | 0 | +220.2 ps, 0.0 | +33.4 ps, 0.0 | +220.2 ps, `hop_cmd[26]` to `mem_we` | +422.3 ps, `hop_cmd[26]` to `mem_we` | 43.0% | 957 | 0:04:36, 1.2 GB |
+| collar 5 | 1,855, 0 | 0 | +183.6 ps, 0.0 | +33.7 ps, 0.0 | +183.6 ps, `hop_cmd[8]` to `mem_we` | +417.1 ps, `hop_cmd[8]` to `mem_we` | 43.4% | 1,747 | 0:10:37, 1.6 GB |
+| collar 6 | 1,272, 0 | 0 | +170.6 ps, 0.0 | +32.4 ps, 0.0 | +170.6 ps, `hop_cmd[8]` to `mem_req` | +416.6 ps, `hop_cmd[8]` to `mem_req` | 42.8% | 1,225 | 0:05:24, 1.3 GB |
+| collar 7 | 1,886, 0 | 0 | +224.2 ps, 0.0 | +35.2 ps, 0.0 | +224.2 ps, `hop_cmd[11]` to `mem_req` | +447.5 ps, `hop_cmd[11]` to `mem_req` | 43.3% | 1,778 | 0:06:18, 1.6 GB |
+| collar 8 | 1,830, 0 | 0 | +215.6 ps, 0.0 | +33.7 ps, 0.0 | +215.6 ps, `hop_cmd[6]` to `mem_req` | +431.4 ps, `hop_cmd[6]` to `mem_req` | 43.2% | 1,722 | 0:08:10, 1.6 GB |
+| collar 9 | 1,068, 0 | 0 | +161.4 ps, 0.0 | +34.1 ps, 0.0 | +161.4 ps, `hop_cmd[9]` to `mem_we` | +410.6 ps, `hop_cmd[9]` to `mem_we` | 42.9% | 1,032 | 0:05:37, 1.2 GB |
+| collar 10 | 1,601, 0 | 0 | +168.1 ps, 0.0 | +33.3 ps, 0.0 | +168.1 ps, `hop_cmd[9]` to `mem_req` | +416.0 ps, `hop_cmd[9]` to `mem_req` | 43.3% | 1,517 | 0:06:51, 1.4 GB |
+| collar 11 | 1,824, 0 | 0 | +218.2 ps, 0.0 | +34.3 ps, 0.0 | +218.2 ps, `hop_cmd[11]` to `mem_req` | +444.4 ps, `hop_cmd[11]` to `mem_req` | 43.7% | 1,716 | 0:07:30, 3.2 GB |
+| collar 12 | 1,334, 0 | 0 | +168.0 ps, 0.0 | +31.7 ps, 0.0 | +168.0 ps, `hop_cmd[9]` to `mem_req` | +415.7 ps, `hop_cmd[9]` to `mem_req` | 42.7% | 1,274 | 0:04:12, 1.3 GB |
+| collar 13 | 1,851, 0 | 0 | +204.9 ps, 0.0 | +33.2 ps, 0.0 | +204.9 ps, `hop_cmd[9]` to `mem_req` | +427.2 ps, `hop_cmd[9]` to `mem_we` | 43.8% | 1,743 | 0:05:18, 1.6 GB |
+| collar 14 | 1,014, 0 | 0 | +228.6 ps, 0.0 | +34.0 ps, 0.0 | +228.6 ps, `hop_cmd[8]` to `mem_we` | +441.8 ps, `hop_cmd[8]` to `mem_we` | 43.2% | 978 | 0:03:53, 1.2 GB |
+| collar 15 | 1,883, 0 | 0 | +209.6 ps, 0.0 | +34.0 ps, 0.0 | +209.6 ps, `hop_cmd[11]` to `mem_we` | +429.0 ps, `hop_cmd[11]` to `mem_we` | 43.5% | 1,775 | 0:09:34, 1.4 GB |
 
-The sequencer with its generators reached the end of the flow with every
-net routed and no DRC violation, but missed both checks. Its worst setup
-path (-58.4 ps) was the microcode store readback from the `uc_elem` input to
-the `uc_rdata` output, a path that crossed the unit from port to port, and
-its worst hold path (-9.6 ps) the write address of a tag history macro,
-whose clock pin sits behind five delay buffers of the clock tree. This
-release registers the readback in the sequencer, so no input-to-output path
-is left in the sequencer or the register file (`syn/port_paths.tcl` on the
-netlist of `make synth-pnr`), and `syn/pnr/hold.tcl` repairs hold at the
-macro clock pins with 25 ps of margin. Neither change has been through a
-layout yet.
+RA1 slice 1 was not laid out. `make pnr-ra1-same` synthesizes both RA1
+slices as `make pnr` does and found the two netlists the same up to names:
+equal cell counts by type, equal ports, an identical netlist once every name
+but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
+section 4.4), so the layout of slice 0 stands for slice 1.
+
+The test bus was not laid out on this release's RTL and SDC. Its last
+layout, on the RTL of two releases ago and before the port-to-port budgets,
+reached the end with every net routed, no DRC violation, setup +775 ps and
+hold +18.6 ps, in 1:54:34 at 8.2 GB. It is a large unit that must be routed
+alone, and it was not run again for this release.
 
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. On this release's netlist it passed in 68 s: power-on ended
-305 cycles after reset, and the test ran 1,676 cycles (reset, fuse sense and
+starting at X. On this release's netlist it passed in 78 s: power-on ended
+306 cycles after reset, and the test ran 1,677 cycles (reset, fuse sense and
 load, a March C with a stuck-at fault and a repair on two collars of
 different distances and read latencies, with the RTL test's checks), with
-every checked output known in 1,664 of them. The previous release's report
-gave 268 power-on cycles, and the netlist of the previous release's RTL with
-and without the constant output buffers gave 305 when run again, so the
-difference is not in this release's RTL. Its cause was not traced.
+every checked output known in 1,665 of them. The one cycle more than the
+previous release's 305 is the power-on BUSY, which now falls one cycle after
+the load ends (interface specification 5.1). An earlier report gave 268
+power-on cycles, and the netlist of the RTL of that time gave 305 when run
+again, so that difference was not in the RTL. Its cause was not traced.
 `make gls-generic` passed the same test on a flat netlist of Yosys gates in
 an earlier release and was not run again. The X trace of `make gls-xcheck`,
 which plants an X on `pready` and follows it back to its flops, stops at a
@@ -404,14 +415,12 @@ submodule pin of the hierarchical netlist and does not run on it.
 Each line gives an open item and its reason. A failing test case would be
 listed in `dv/tests/known_issues.py`, run in every `make test` and reported
 there as an expected failure. No case is listed in this release. This
-release is not release 1.0, because the layout misses below remain.
+release is not release 1.0, because the test bus has not been laid out on
+its RTL.
 
-- `make pnr` has not taken every unit to the end on this release's RTL (Place and Route above).
-  - RA1 slice 0, on its audited RTL, was killed by the out-of-memory handler 30% into the first detailed routing pass at 7.4 GB, with 3,924 violations open, while RA2 was routed beside it. Its earlier attempts stopped in detailed routing too (killed at 11.5 GB and 9.3 GB for RA1 slice 1, stopped by hand for RA1 slice 0). RA1 slice 1 was not run on this RTL.
-  - RA2, on its audited RTL at 30% utilization, had no global routing overflow, and its detailed routing went from 7,536 violations after the first pass to 1,093 after the third. It was stopped in the fourth pass at 8.6 GB to leave memory for the CI run. Its earlier attempts ended global routing with congestion at 40% and were stopped in detailed routing at 12.8 GB.
-  - The sequencer, the access unit and the test bus have not been laid out on this release's RTL. The sequencer's last layout missed setup by 58.4 ps on the store readback port-to-port path, which this release removes, and hold by 9.6 ps on a tag history macro write address, for which this release adds a hold margin at the macro clock pins.
-  - The other units' layouts come from the previous release's RTL and SDC, before the port-to-port budgets.
-- The RA1 units and RA2 need 7 to 9 GB in detailed routing with 3 or 4 router threads, so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
+- `make pnr` has not laid out the test bus on this release's RTL and SDC, so the layout table does not yet cover every unit from one RTL and one SDC and this is not release 1.0. Its last layout, on older RTL and without the port-to-port budgets, passed (Place and Route above).
+- The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads, so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
+- The clean-clone `.ci/run` of this release was measured on 8 CPUs only. Its two-CPU time was last measured on an earlier tree (Verification Results above).
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in the previous release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
@@ -421,8 +430,7 @@ release is not release 1.0, because the layout misses below remain.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
 - The pauses that `test_pause` runs to their end use bits 13 and 16 of the pause count, up to 0x12003 cycles. A pause with one of bits 14, 15 or 17 to 31 set is only watched for 8,392 cycles without an OP and then ended by ABORT, because its whole length would take too long to simulate.
-- `test_chain_remap_stimulus` checks that the 16 random chain loads of `test_chain_remap` set every image bit to 0 and to 1, which they do only by the luck of the draw, so a change of the test build's geometries can make it fail without a design fault.
-- Three paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move timing that the interface specification fixes: the repair register file's grant back to each requester, `run_cmd_open` to `run_busy` through the scheduler, and the scheduler's request returning through the register file's grant.
+- Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
 - In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
 - Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
-- `rtl/access/hmb_csr.sv` holds 675 lines of logic, past the 600-line split of the coding rules.
+- `test_status_timing` checks the switch of CTRL.ABORT_STOP from one side only, with the write placed at the latest cycle that must still count, because no port shows the cycle in which RA1 detects an early abort. An APB read cannot be taken in the cycle after a CMD write completes, so ERROR.CMD is checked as set two cycles after the write, not as clear one cycle after it.
