@@ -53,3 +53,65 @@ pnr-lint:
 	  $(SLANG) -q -f rtl/lint/slang.f --top $$wrapper -f rtl/hmb_pnr.f syn/pnr/$$wrapper.sv \
 	    || exit 1; \
 	done
+
+# -----------------------------------------------------------------------------
+# RA1 slice equivalence
+# -----------------------------------------------------------------------------
+# Both slices are synthesized as make pnr does it. Their cell counts, ports
+# and netlists with the port names alone must be identical, and eqy must
+# prove slice 1 equivalent to slice 0.
+PNR_SAME_UNITS := ra1_0 ra1_1
+PNR_SAME_DIR   := $(PNR_DIR)/ra1_same
+
+.PHONY: pnr-ra1-same $(addprefix pnr-synth-,$(PNR_SAME_UNITS))
+
+$(addprefix pnr-synth-,$(PNR_SAME_UNITS)): pnr-synth-%:
+	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+	@mkdir -p $(PNR_OUT)
+	@echo "pnr $*: synthesis"
+	@TMPDIR=/tmp $(PNR_FLOW) synth > $(PNR_OUT)/synth.log 2>&1 \
+		|| (tail -n 30 $(PNR_OUT)/synth.log; exit 1)
+
+pnr-ra1-same: PNR_CORES = 2
+pnr-ra1-same:
+	@for unit in $(PNR_SAME_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-synth-$$unit PNR_CORES=$(PNR_CORES) || exit 1; \
+	done
+	@rm -rf $(PNR_SAME_DIR)
+	@mkdir -p $(PNR_SAME_DIR)
+	@echo "pnr-ra1-same: structure"
+	@for unit in $(PNR_SAME_UNITS); do \
+	  HMB_SAME_DIR=$(CURDIR)/$(PNR_SAME_DIR) $(PNR_FLOW) HMB_UNIT=$$unit run-yosys \
+	    RUN_YOSYS_ARGS="-c $(CURDIR)/syn/pnr/ra1_same.tcl" > $(PNR_SAME_DIR)/$$unit.log 2>&1 \
+	    || { tail -n 30 $(PNR_SAME_DIR)/$$unit.log; exit 1; }; \
+	done
+	@echo "pnr-ra1-same: proof"
+	@cd $(PNR_SAME_DIR) && eqy -d eqy -j $(PNR_CORES) $(CURDIR)/syn/pnr/ra1_same.eqy \
+		> eqy.log 2>&1 || tail -n 20 eqy.log
+	@cd $(PNR_SAME_DIR); status=0; proof=ERROR; \
+	for word in PASS FAIL UNKNOWN TIMEOUT ERROR; do test -e eqy/$$word && proof=$$word; done; \
+	test $$proof = PASS || status=1; \
+	for unit in $(PNR_SAME_UNITS); do \
+	  cells=$$(awk '$$2 == "cells" { print $$1 }' $$unit.stat); \
+	  flops=$$(awk '$$2 ~ /^DFF/ { sum += $$1 } END { print sum + 0 }' $$unit.stat); \
+	  test -n "$$cells" || { echo "pnr-ra1-same: no cell count in $$unit.stat"; status=1; }; \
+	  counts="$$counts, $$unit $$cells cells ($$flops flops)"; \
+	done; \
+	for part in stat ports.v canonical.v; do \
+	  case $$part in stat) label="cell counts";; ports.v) label=ports;; *) label="unnamed netlist";; esac; \
+	  if cmp -s ra1_0.$$part ra1_1.$$part; then same="$$same, $$label"; \
+	  else differ="$$differ, $$label"; status=1; fi; \
+	done; \
+	test -n "$$same" || same=", none"; \
+	test -n "$$differ" || differ=", none"; \
+	if ! cmp -s ra1_0.stat ra1_1.stat; then \
+	  echo "pnr-ra1-same: stat figures that differ (ra1_0, ra1_1, change)"; \
+	  awk 'NF == 2 && $$1 ~ /^[0-9]+$$/ { count[FILENAME == "ra1_1.stat", $$2] = $$1; seen[$$2] = 1 } \
+	    END { for (name in seen) if (count[0, name] != count[1, name]) \
+	      printf "  %-24s %8d %8d %+8d\n", name, count[0, name], count[1, name], \
+	        count[1, name] - count[0, name] }' ra1_0.stat ra1_1.stat; \
+	fi; \
+	verdict=$$(test $$status = 0 && echo SAME || echo DIFFERENT); \
+	echo "pnr-ra1-same: $$verdict, eqy $$proof$$counts," \
+	  "identical: $${same#, }, different: $${differ#, }"; \
+	exit $$status

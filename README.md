@@ -384,7 +384,7 @@ RA1 slice 1 was not laid out. `make pnr-ra1-same` synthesizes both RA1
 slices as `make pnr` does and found the two netlists the same up to names:
 equal cell counts by type, equal ports, an identical netlist once every name
 but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
-section 4.4), so the layout of slice 0 stands for slice 1.
+section 2), so the layout of slice 0 stands for slice 1.
 
 The test bus was not laid out on this release's RTL and SDC. Its last
 layout, on the RTL of two releases ago and before the port-to-port budgets,
