@@ -203,6 +203,7 @@ module hmb_csr
   // keeps run.cmd_valid a single-cycle pulse.
   logic                   cmd_valid_q;
   logic                   cmd_open;
+  logic                   busy_flag;
   logic                   apb_rrf_range;
   logic                   tap_rrf_range;
   logic                   apb_cmd;
@@ -211,6 +212,7 @@ module hmb_csr
   assign apb_rrf_range = (apb.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]) & (apb.addr[5:4] != 2'b11);
   assign tap_rrf_range = (tap.addr[REG_AW-1:6] == REG_RRF_ADDR[REG_AW-1:6]) & (tap.addr[5:4] != 2'b11);
   assign cmd_open = cmd_wait_q | cmd_valid_q;
+  assign busy_flag = run.busy | cmd_open;
   assign apb_cmd = apb.addr[REG_AW-1:2] == IDX_CMD;
   assign tap_cmd = tap.addr[REG_AW-1:2] == IDX_CMD;
   assign apb_hold = (rrf_busy & apb_rrf_range) | (cmd_open & apb_cmd);
@@ -272,7 +274,7 @@ module hmb_csr
 
   always_comb begin
     status_word                   = '0;
-    status_word[STAT_BUSY]        = run.busy | cmd_open;
+    status_word[STAT_BUSY]        = busy_flag;
     status_word[STAT_STOPPED]     = run.stopped;
     status_word[STAT_REPAIR_DONE] = load.repair_done;
     status_word[STAT_LOAD_ERROR]  = load.error;
@@ -388,13 +390,11 @@ module hmb_csr
   // Idle-only writes are also refused while a command waits for the
   // sequencer tables and in the cycle it goes to the scheduler, before the
   // scheduler's busy can show it.
-  logic idle_block;
   logic flog_refused;
 
-  assign idle_block = run.busy | cmd_open;
   assign flog_refused = (req_sel == SEL_FLOG_DATA) & run.busy & ~run.stopped;
   assign req_err      = (req_sel == SEL_NONE) | flog_refused
-      | (req_write & (read_only | (idle_only & idle_block)));
+      | (req_write & (read_only | (idle_only & busy_flag)));
   assign write_en = take & req_write & ~req_err;
 
   // ===========================================================================
@@ -537,7 +537,7 @@ module hmb_csr
   // taken, because the scheduler sees it a cycle later, when BUSY may have
   // fallen.
   assign cmd_opcode = cmd_wait_q ? cmd_q : opcode_e'(req_wdata[3:0]);
-  assign cmd_busy = cmd_wait_q ? cmd_busy_q : (run.busy | cmd_open);
+  assign cmd_busy = cmd_wait_q ? cmd_busy_q : busy_flag;
   assign cmd_refused = (~uc_program_ok & (cmd_opcode inside {OPC_TEST, OPC_REPAIR, OPC_DIAG}))
       | (cmd_busy & ~(cmd_opcode inside {OPC_ABORT, OPC_RESUME}));
 
@@ -553,7 +553,7 @@ module hmb_csr
       cmd_refused_q <= cmd_send & cmd_refused;
       cmd_wait_q    <= (cmd_write | cmd_wait_q) & ~uc_ready;
       if (cmd_write) begin
-        cmd_busy_q <= run.busy | cmd_open;
+        cmd_busy_q <= busy_flag;
         cmd_q      <= opcode_e'(req_wdata[3:0]);
       end
     end

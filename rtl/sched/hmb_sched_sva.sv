@@ -400,7 +400,7 @@ bind hmb_sched hmb_sched_sva #(
     .batch_count  (batch_count),
     .batch_weight (batch_weight),
     .diag_run     (diag_cmd && active),
-    .stopped      (run.stopped),
+    .stopped      (stopped),
     .fuse_prog    (state == FUSE_PROG),
     .diag_arm     (diag.arm),
     .diag_resume  (diag.resume),
