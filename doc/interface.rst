@@ -257,8 +257,9 @@ handled by the rules of section 5.1. A second TEST, REPAIR, DIAG, LOAD or fuse
 command is therefore refused with ERROR.CMD while the first runs.
 
 A CMD write waits, with wait states on APB, while the previous command has not
-yet reached the scheduler (5.1), and idle-only writes are refused in that time
-as they are while BUSY is set. A read of FLOG_DATA for an entry below COUNT
+yet reached the scheduler (5.1), that is while it is held and in the cycle
+after its write completes or its hold ends. Idle-only writes are refused in
+that time as they are while BUSY is set. A read of FLOG_DATA for an entry below COUNT
 waits for the fail log, which adds wait states on APB and delays READY on the
 TAP.
 
@@ -284,8 +285,8 @@ The register map is given in the table below.
    * - 0x000
      - ID
      - RO
-     - 0x484D4201
-     - Block identifier.
+     - 0x484D4210
+     - [31:8] 0x484D42 (``HMB`` in ASCII), [7:4] major and [3:0] minor version of the release (0x10 is release 1.0).
    * - 0x004
      - CONFIG
      - RO
@@ -472,19 +473,27 @@ against BUSY in the cycle before its write completes, in which the register
 file takes the transfer. That is the value that a STATUS read completing in
 the same cycle returns. A command that the register file refuses (BUSY set,
 or the microcode rule of 7.2) sets ERROR.CMD from the cycle after its write
-completes and leaves BUSY as it was.
+completes and leaves BUSY as it was. A command held for the sequencer's
+tables (below) is judged against the microcode rule when the hold ends. BUSY
+is set while it is held, and a refusal then sets ERROR.CMD from the cycle
+after BUSY falls.
 
 A command reaches the scheduler only when the sequencer's tables reflect every
 microcode write. A CMD write that follows a UC_OPS or UC_CTRL write by four
 cycles or fewer is therefore held in the register file, for at most four
-cycles. This covers a microcode write over one port followed at once by a
-command over the other. BUSY is set from the cycle in which the command write
-completes, also while the command is held, until the command ends. At every
-end IRQ.DONE is set, in the cycle after BUSY falls. A command that is passed
-on and then refused (an unknown opcode, RESUME while not stopped) or ignored
-(ABORT while idle) holds BUSY only in the cycle its write completes, and a
-refusal sets ERROR.CMD two cycles after that cycle. The power-on sequence
-(11.5) also holds BUSY, which falls one cycle after the load ends.
+cycles after its write completes. This covers a microcode write over one port
+followed at once by a command over the other. BUSY is set from the cycle in
+which the command write completes, also while the command is held, until the
+command ends. When a command that was taken ends, IRQ.DONE is set in the
+cycle after BUSY falls. A refused or ignored command and the power-on
+sequence set no IRQ.DONE. A command that is passed on and then refused (an
+unknown opcode, RESUME while not stopped) or ignored (ABORT while idle)
+holds BUSY only in the cycle its write completes, and a refusal sets
+ERROR.CMD two cycles after that cycle. An ABORT therefore holds BUSY in the
+cycle its write completes even when the run ends in that cycle, so BUSY then
+falls one cycle later than the run alone would make it fall. IRQ.DONE keeps
+its place after the end of the run and is then set in the cycle BUSY falls. The power-on
+sequence (11.5) also holds BUSY, which falls one cycle after the load ends.
 
 5.2 Scheduling
 --------------
@@ -1041,7 +1050,9 @@ at most 5,000 cycles with 256 collars and 72-bit images.
 
 After ``rst_n`` rises the controller runs the clear pass and, with the fuse
 controller present, senses and merges the fuses at the same time (12.3), then
-loads the chains. BUSY is held and commands are refused until the load ends.
+loads the chains. BUSY is held until the load ends. A command written in
+that time is refused with ERROR.CMD, except ABORT, which is ignored, so the
+sequence runs to its end.
 
 12. Fuses
 =========
@@ -1241,9 +1252,13 @@ counted. STATUS.STOPPED is set once the results of every issued operation
 have reached the log, and BUSY stays set. If END has been issued by the time
 the slot stops, the memory completes normally and the command goes on.
 
-RESUME is taken only while STOPPED is set. It clears STOPPED and the log, and
-the slot continues with the first operation it had not issued, at the same
-element, operation, address, loop count and remaining pause length. Apart from
+RESUME is taken only while the stop is in force. RESUME is judged in the
+cycle its write completes, and the stop is in force from two cycles before
+the first STATUS read that returns STOPPED set, so a RESUME whose write
+completes in either of those two cycles is taken. It clears STOPPED and the
+log, and the slot continues with the first operation it had not issued, at
+the same element, operation, address, loop count and remaining pause length.
+Apart from
 the gap, the SRAM therefore sees exactly the operation sequence of an
 uninterrupted run, and every fail is logged once. ABORT while stopped sends
 END, sets the memory NOT_TESTED and ends the command.
@@ -1257,8 +1272,11 @@ fail that arrives with 128 entries held is not logged and increments
 FLOG_STATUS.DROPPED. Clearing the log sets COUNT and DROPPED to zero. The log is read one entry at a time through FLOG_PTR and
 FLOG_DATA. A read of FLOG_DATA[6] increments FLOG_PTR, wrapping from 127 to
 0, so seven reads per entry dump the log in order. An entry at or above COUNT
-reads as zero. FLOG_DATA reads are refused with PSLVERR while BUSY is set and
-STOPPED is not, and reads of the other FLOG registers are always served. The
+reads as zero. FLOG_DATA reads are refused with PSLVERR while a command runs
+and STOPPED is not set, that is while BUSY is set, except in the cycles in
+which BUSY is set only for a command that has not yet reached the scheduler
+(5.1), when the log cannot change and the read is served. Reads of the other
+FLOG registers are always served. The
 entry words are listed below.
 
 .. list-table:: Fail log entry
@@ -1301,7 +1319,7 @@ listed below. Every other code selects BYPASS.
      - Data register
    * - 0x1
      - IDCODE
-     - 32 bits, captures 0x1484D001.
+     - 32 bits, captures 0x1484D001: [31:28] the release's major version, [27:12] part number 0x484D, [11:1] manufacturer 0, [0] 1.
    * - 0x4
      - REG_ACCESS
      - 46 bits (16.2).

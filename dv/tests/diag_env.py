@@ -121,6 +121,9 @@ async def run_diag(env, collars, program, stop_n, on_stop=None, after_start=None
     the setup, DIAG, RESUME, ABORT and log reads over either access port. A
     RESUME over the TAP completes after the slot has gone on, so STOPPED may
     be set again by then, but only once the memory has issued past the stop.
+    An after_start that writes ABORT sets outcome.aborted, and STOPPED is
+    then no longer taken as a stop, because it can read set until the
+    aborted command has ended.
     """
     routed = port is not None
     port = port if routed else env
@@ -138,7 +141,10 @@ async def run_diag(env, collars, program, stop_n, on_stop=None, after_start=None
         await after_start(env, outcome)
     while True:
         status = await env.status()
-        if status & ST_STOPPED:
+        # A stop read back after an ABORT from after_start is the one the
+        # ABORT ends. Its STOPPED can fall while BUSY stays set for the drain,
+        # and FLOG_DATA is refused then, so the log is read once BUSY falls.
+        if status & ST_STOPPED and not outcome.aborted:
             label = "stop %d" % len(outcome.stops)
             if not status & ST_BUSY:
                 outcome.errors.append("%s: STATUS %#x, STOPPED without BUSY" % (label, status))
@@ -176,6 +182,8 @@ async def run_diag(env, collars, program, stop_n, on_stop=None, after_start=None
             if status & ST_STOPPED and not moved_on:
                 outcome.errors.append("%s: STOPPED still set after RESUME" % label)
             continue
+        if status & ST_STOPPED and not status & ST_BUSY:
+            outcome.errors.append("after ABORT: STATUS %#x, STOPPED without BUSY" % status)
         if not status & ST_BUSY:
             break
         assert env.cycle - outcome.start < limit, "DIAG still busy after %d cycles" % limit

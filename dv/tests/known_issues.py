@@ -7,8 +7,8 @@ the coverage report accepts its failed runs."""
 
 import pytest
 
-# No case is known to fail today.
-KNOWN_FAILURES = {}
+KNOWN_FAILURES = {
+}
 
 
 def reason(case):

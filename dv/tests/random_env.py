@@ -8,6 +8,7 @@ from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
 import diag_env
 import hmb_env
 from hmb_env import OPC, REG
+from tap_env import tap_result
 
 
 # =============================================================================
@@ -327,15 +328,6 @@ def _check_write(capture, access):
         "Capture-DR: %r" % (addr, data, capture)
     assert not capture.error and not capture.data, "TAP write of %#x (%#x): %r" % (
         addr, data, capture)
-
-
-async def tap_result(tap, scans=20):
-    """The capture of the last TAP access once READY is set."""
-    for _ in range(scans):
-        capture = await tap.scan_reg()
-        if capture.ready:
-            return capture
-    raise AssertionError("TAP access not complete after %d scans" % scans)
 
 
 # =============================================================================

@@ -304,6 +304,29 @@ class Tap:
 
 
 # =============================================================================
+# Access results
+# =============================================================================
+async def tap_result(tap, scans=20):
+    """The capture of the last TAP access once READY is set."""
+    for _ in range(scans):
+        capture = await tap.scan_reg()
+        if capture.ready:
+            return capture
+    raise AssertionError("TAP access not complete after %d scans" % scans)
+
+
+def monotone(outcomes, first, last):
+    """Outcomes switch at most once, from first to last."""
+    switched = False
+    for value in outcomes:
+        if value == last:
+            switched = True
+        elif value != first or switched:
+            return False
+    return True
+
+
+# =============================================================================
 # APB pins driven directly, for cycle-exact timing
 # =============================================================================
 async def apb_pin_write(env, addr, data, limit=64):

@@ -21,7 +21,7 @@ from fuse_env import FuseEnv, check_port_remap, expected_repair
 from scoreboard import prefix_errors
 from hmb_env import (ERR_CMD, ERR_FUSE, ERR_LOAD, ERR_TAG, ERR_WEIGHT, FAIL,
                      IRREPARABLE, NOT_TESTED, OPC, PASS, REG, REPAIRED,
-                     SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
+                     SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE, ST_STOPPED,
                      STATUS_NAME, TESTING, Env, compare_ops, expand)
 from hmb_model import fuse as fuse_model
 from hmb_model.diag import (check_stops, compare_log, diag_memories,
@@ -795,10 +795,26 @@ async def diag_step(bench):
         if not abort_running:
             return
         await ClockCycles(env.dut.clk, rng.randint(1, total))
-        if (await env.status()) & ST_BUSY:
-            await bench.command(OPC["ABORT"], busy=True)
-            outcome.aborted = True
+        status = await env.status()
+        if not status & ST_BUSY:
+            return
+        collar = diag_env.running_collar(env, collars)
+        issued = len(env.ops[collar]) if collar is not None else 0
+        await bench.command(OPC["ABORT"], busy=True)
+        outcome.aborted = True
+        if not status & ST_STOPPED:
             diag_env.cover_diag_event("abort_while_running")
+            return
+
+        # The wait can outlast a stop, and the ABORT then ends a stopped memory.
+        if collar is None:
+            outcome.errors.append("stop %d: STOPPED before any OP" % len(outcome.stops))
+            return
+        stop = diag_env.Stop(collar, issued, None)
+        stop.action = "abort"
+        outcome.stops.append(stop)
+        bench.note("  ABORT at stop %d of collar %d" % (len(outcome.stops) - 1, collar))
+        diag_env.cover_diag_event("abort_while_stopped")
 
     async def before_end():
         if traffic is not None:

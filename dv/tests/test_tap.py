@@ -15,7 +15,8 @@ from hmb_env import (ERR_CMD, FAIL, ID_VALUE, OPC, PASS, REG, ST_BUSY,
                      STATUS_NAME, Env, encode_program, fault, final_checks,
                      powered, program_of)
 from tap_env import (IDCODE, IR_BYPASS, IR_CAPTURE, IR_IDCODE, IR_REG_ACCESS,
-                     REG_DR_W, Tap, apb_pin_write, reg_word, release_reset)
+                     REG_DR_W, Tap, apb_pin_write, monotone, reg_word, release_reset,
+                     tap_result)
 
 WATCHDOG_US = 2000
 FAST_NS = 20
@@ -125,6 +126,71 @@ async def tap_instructions(dut):
     assert not failures, "\n".join(failures + tap.violations)
     await final_checks(env, tap=tap)
     hmb_env.export_coverage("tap_instructions")
+
+
+# =============================================================================
+# ID and IDCODE fields
+# =============================================================================
+ID_ASCII = b"HMB"
+RELEASE_MAJOR, RELEASE_MINOR = 1, 0
+PART_NUMBER = 0x484D
+MANUFACTURER = 0
+
+
+def id_field_errors(label, value):
+    prefix, major, minor = value >> 8, (value >> 4) & 0xF, value & 0xF
+    errors = []
+    if prefix != int.from_bytes(ID_ASCII, "big"):
+        errors.append("%s %#x: prefix %#x, expected %r in ASCII" % (label, value, prefix,
+                                                                    ID_ASCII.decode()))
+    if (major, minor) != (RELEASE_MAJOR, RELEASE_MINOR):
+        errors.append("%s %#x: release %d.%d, expected %d.%d" % (
+            label, value, major, minor, RELEASE_MAJOR, RELEASE_MINOR))
+    return errors
+
+
+def idcode_field_errors(label, value, id_major):
+    version, part = value >> 28, (value >> 12) & 0xFFFF
+    manufacturer, marker = (value >> 1) & 0x7FF, value & 1
+    errors = []
+    if version != id_major or version != RELEASE_MAJOR:
+        errors.append("%s %#x: version %d, ID major %d, release %d" % (
+            label, value, version, id_major, RELEASE_MAJOR))
+    if part != PART_NUMBER:
+        errors.append("%s %#x: part number %#x, expected %#x" % (label, value, part, PART_NUMBER))
+    if manufacturer != MANUFACTURER:
+        errors.append("%s %#x: manufacturer %#x, expected %#x" % (
+            label, value, manufacturer, MANUFACTURER))
+    if not marker:
+        errors.append("%s %#x: bit 0 clear" % (label, value))
+    return errors
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def tap_id_fields(dut):
+    """ID over APB and REG_ACCESS and IDCODE after reset, decoded field by
+    field: the ASCII prefix, release 1.0, and an IDCODE version equal to the
+    ID's major version."""
+    env, tap = await tap_powered(dut)
+
+    # ID over APB
+    ident = await env.read(REG["ID"])
+    failures = id_field_errors("ID over APB", ident)
+    id_major = (ident >> 4) & 0xF
+
+    # IDCODE selected by Test-Logic-Reset, then by the instruction
+    failures += idcode_field_errors("DR after power-up", await tap.dr(32), id_major)
+    captured = await tap.ir(IR_IDCODE)
+    if captured != IR_CAPTURE:
+        failures.append("IR capture %#x, expected %#x" % (captured, IR_CAPTURE))
+    failures += idcode_field_errors("IDCODE", await tap.idcode(), id_major)
+
+    # ID over REG_ACCESS
+    failures += id_field_errors("ID over the TAP", await tap.read(REG["ID"]))
+    tap_env.cover_instruction("IDCODE")
+    assert not failures, "\n".join(failures + tap.violations)
+    await final_checks(env, tap=tap)
+    hmb_env.export_coverage("tap_id_fields")
 
 
 # =============================================================================
@@ -370,25 +436,6 @@ async def tap_write_then(tap, env, addr, data, offset):
     for _ in range(offset):
         await RisingEdge(env.dut.clk)
     return task
-
-
-async def tap_result(tap):
-    for _ in range(20):
-        capture = await tap.scan_reg()
-        if capture.ready:
-            return capture
-    raise AssertionError("TAP access never completed")
-
-
-def monotone(outcomes, first, last):
-    """Outcomes switch at most once, from first to last."""
-    switched = False
-    for value in outcomes:
-        if value == last:
-            switched = True
-        elif value != first or switched:
-            return False
-    return True
 
 
 @cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
@@ -723,6 +770,7 @@ async def tap_rrf_cmd_beyond_memory(dut):
 # =============================================================================
 TESTS = [
     "tap_instructions",
+    "tap_id_fields",
     "tap_registers",
     "tap_slow_clock",
     "tap_microcode_readback",

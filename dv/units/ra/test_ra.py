@@ -577,7 +577,7 @@ async def must_repair_over_stored_cells(dut):
 
 @cocotb.test()
 async def last_fail_before_end(dut):
-    """DR-5: a fail on the last read just before END, then back-to-back memories."""
+    """R-5: a fail on the last read just before END, then back-to-back memories."""
     bench = await new_bench(dut)
     jobs = []
     for index, mem in enumerate(SMALL[:8]):
@@ -593,18 +593,18 @@ async def last_fail_before_end(dut):
 
 @cocotb.test()
 async def dr6_must_repair_drops_cells(dut):
-    """DR-6: R = C = 1 with (0,3), (1,3), (5,7), and a bit line plus scattered cells."""
+    """R-6: R = C = 1 with (0,3), (1,3), (5,7), and a bit line plus scattered cells."""
     bench = await new_bench(dut)
     one_one = pack_word(rows={0: 9, 1: 10, 2: 11}, cols={0: 12, 1: 13, 2: 14})
     scattered = [(20 + 3 * k, 1 << (30 + 2 * k)) for k in range(7)]
     jobs = [
-        job_from_words("DR-6 R=C=1", SMALL[0], [(0, 1 << 3), (1, 1 << 3), (5, 1 << 7)],
+        job_from_words("R-6 R=C=1", SMALL[0], [(0, 1 << 3), (1, 1 << 3), (5, 1 << 7)],
                        preload=one_one),
-        job_from_words("DR-6 bit line and seven cells", 0,
+        job_from_words("R-6 bit line and seven cells", 0,
                        [(r, 1 << 5) for r in (1, 4, 7, 10, 13)] + scattered, must_cols=[5]),
-        job_from_words("DR-6 cells first, then bit line", 1,
+        job_from_words("R-6 cells first, then bit line", 1,
                        scattered + [(r, 1 << 5) for r in (1, 4, 7, 10, 13)]),
-        job_from_words("DR-6 eight scattered is irreparable", 2,
+        job_from_words("R-6 eight scattered is irreparable", 2,
                        [(r, 1 << 5) for r in (1, 4, 7, 10, 13)] + scattered + [(90, 1 << 63)]),
     ]
     await bench.run(jobs)
@@ -613,7 +613,7 @@ async def dr6_must_repair_drops_cells(dut):
 
 @cocotb.test()
 async def dr7_full_store_then_promotion(dut):
-    """DR-7: 32 stored cells, then a fail that promotes a stored row."""
+    """R-7: 32 stored cells, then a fail that promotes a stored row."""
     bench = await new_bench(dut)
     words = []
     for row in range(4):
@@ -621,9 +621,9 @@ async def dr7_full_store_then_promotion(dut):
     for col in range(4):
         words += [(10 + 4 * col + k, 1 << col) for k in range(4)]
     jobs = [
-        job_from_words("DR-7 row promotion", 0, words + [(0, 1 << 40)], must_rows=[0]),
-        job_from_words("DR-7 column promotion", 1, words + [(50, 1 << 0)], must_cols=[0]),
-        job_from_words("DR-7 full store, new cell", 2, words + [(60, 1 << 61)]),
+        job_from_words("R-7 row promotion", 0, words + [(0, 1 << 40)], must_rows=[0]),
+        job_from_words("R-7 column promotion", 1, words + [(50, 1 << 0)], must_cols=[0]),
+        job_from_words("R-7 full store, new cell", 2, words + [(60, 1 << 61)]),
     ]
     await bench.run(jobs)
     assert_clean(bench)
@@ -850,14 +850,14 @@ def full_search_cells(rng, rows, ios):
 
 @cocotb.test()
 async def report_latency(dut):
-    """DR-4 and DR-11: cycles from the last fail to the report."""
+    """R-4 and R-11: cycles from the last fail to the report."""
     bench = await new_bench(dut, seed=4)
     rng = random.Random(4)
     jobs = []
     for mem in SMALL:
         cells = full_search_cells(rng, 16, 16)
         faults = [dict(kind=rng.choice(["SA0", "SA1"]), index=row, bit=io) for row, io in cells]
-        jobs.append(job_from_march("DR-4 full search", mem, faults))
+        jobs.append(job_from_march("R-4 full search", mem, faults))
     done = await bench.run(jobs)
     worst = 0
     for job in done:
@@ -868,13 +868,13 @@ async def report_latency(dut):
             bench.error("%s: report %s cycles after the last fail, limit %d" % (
                 job.describe(), from_fail, REPORT_LIMIT))
         worst = max(worst, from_fail or 0)
-    dut._log.info("DR-4: worst last fail to report %d cycles over %d memories", worst, len(done))
+    dut._log.info("R-4: worst last fail to report %d cycles over %d memories", worst, len(done))
 
-    # DR-11: early fails only, and a fail on the last read, on a 1K-word memory
-    early = job_from_words("DR-11 early fails", KWORD, [(3, 0, 1 << 4), (5, 1, 1 << 6),
+    # R-11: early fails only, and a fail on the last read, on a 1K-word memory
+    early = job_from_words("R-11 early fails", KWORD, [(3, 0, 1 << 4), (5, 1, 1 << 6),
                                                         (3, 2, 1 << 9)], first=20)
     early.end = 11 * 1024 + 20
-    late = job_from_words("DR-11 fail on the last read", KWORD, [(3, 0, 1 << 4), (5, 1, 1 << 6)],
+    late = job_from_words("R-11 fail on the last read", KWORD, [(3, 0, 1 << 4), (5, 1, 1 << 6)],
                           first=20)
     late.items.append((11 * 1024 + 19, 40, 15, 6, 0, 0, 1 << 31))
     late.end = 11 * 1024 + 20
