@@ -49,7 +49,16 @@
  * ID and CONFIG
  * =============================================================================
  */
-#define HMB_ID_VALUE           0x484D4201u
+#define HMB_ID_VALUE           0x484D4210u  /* release 1.0 */
+
+#define HMB_ID_MINOR_SHIFT     0u
+#define HMB_ID_MINOR_MASK      (0xFu << HMB_ID_MINOR_SHIFT)
+#define HMB_ID_MAJOR_SHIFT     4u
+#define HMB_ID_MAJOR_MASK      (0xFu << HMB_ID_MAJOR_SHIFT)
+#define HMB_ID_PREFIX_SHIFT    8u
+#define HMB_ID_PREFIX_MASK     (0xFFFFFFu << HMB_ID_PREFIX_SHIFT)
+#define HMB_VERSION_MAJOR      1u
+#define HMB_VERSION_MINOR      0u
 
 #define HMB_CONFIG_COLLARS_SHIFT  0u
 #define HMB_CONFIG_COLLARS_MASK   (0x1FFu << HMB_CONFIG_COLLARS_SHIFT)

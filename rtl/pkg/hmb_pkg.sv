@@ -46,7 +46,7 @@ package hmb_pkg;
   localparam int unsigned REPAIR_ROUNDS = 3;
   localparam int unsigned CHAIN_HDR_W = 32;
   localparam logic [31:0] CHAIN_HEADER = 32'h484D_4200;
-  localparam logic [31:0] HMB_ID = 32'h484D_4201;
+  localparam logic [31:0] HMB_ID = 32'h484D_4210;
   localparam logic [31:0] TAP_IDCODE = 32'h1484_D001;
   localparam int unsigned FLOG_DEPTH = 128;
   localparam int unsigned FLOG_AW = 7;
