@@ -27,7 +27,7 @@ mutants-text:
 # Proofs
 # -----------------------------------------------------------------------------
 # survivors with an eqy script, proved without running their tests
-MUTANT_PROOFS := M04 M17 M18 M19 M36 M47 M51 M53 M71 M78 M86
+MUTANT_PROOFS := M04 M17 M18 M19 M36 M47 M51 M53 M71 M78 M86 M88
 
 mutants-proofs:
 	$(MUTANT_RUN) --prove $(MUTANT_PROOFS)

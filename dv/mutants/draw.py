@@ -31,6 +31,11 @@ UNITS = ["collar", "tbus", "seq", "agen", "sched", "ra1", "ra2", "rrf", "rdist",
          "fuse", "flog", "common"]
 SEED = "haast-mbisr-mutants"
 
+# The top level has no unit file list. Its files joined the candidates after
+# the first draw, so they are taken only when --only names them, which keeps
+# a draw without --only as it was.
+TOP_FILES = ["rtl/top/hmb_ctrl.sv", "rtl/top/hmb_top.sv"]
+
 # =============================================================================
 # Operators
 # =============================================================================
@@ -75,6 +80,9 @@ def unit_files(only=()):
             if only and not any(fnmatch.fnmatch(line, pattern) for pattern in only):
                 continue
             files.append(path)
+    for line in TOP_FILES if only else []:
+        if any(fnmatch.fnmatch(line, pattern) for pattern in only):
+            files.append(ROOT / line)
     return files
 
 
@@ -157,6 +165,7 @@ CATCHER = {
     "access": TOP % "smoke",
     "fuse": STORAGE,
     "flog": "dv/units/seq/test_seq.py::test_seq",
+    "top": TOP % "smoke",
     "tap": "dv/tests/test_tap.py::test_tap[tap_registers]",
     # the RAM wrapper bench takes every tile class of both wrappers
     "hmb_ram_1rw.sv": "dv/units/ram/test_ram.py::test_ram[macros]",

@@ -88,8 +88,9 @@ module hmb_csr_eqy
 
     output logic irq,
 
-    // word select of a read in flight
-    output logic probe_read_word
+    // word select of a read in flight, BUSY of a held command
+    output logic probe_read_word,
+    output logic probe_held_busy
 );
 
   hmb_reg_if apb ();
@@ -201,6 +202,14 @@ module hmb_csr_eqy
   assign uc_wdata        = uc.wdata;
   assign uc_strb         = uc.strb;
   assign probe_read_word = u_csr.uc_reading ? uc.word : 1'b0;
+
+  // ===========================================================================
+  // Held command
+  // ===========================================================================
+  // The BUSY sampled with a command write counts only while the command
+  // waits for the sequencer, so it is brought out as a probe for that time
+  // and the register itself stays unmatched.
+  assign probe_held_busy = u_csr.cmd_wait_q ? u_csr.cmd_busy_q : 1'b0;
 
   hmb_csr #(
       .FAIL_LOG_EN(1'b1),

@@ -115,6 +115,8 @@ def apply(copy, row, number):
     path = copy / row["file"]
     lines = path.read_text().split("\n")
     text = lines[number - 1]
+    if not same(text, row["old"]):
+        raise ValueError("%s: line %d does not hold the row's old text" % (row["id"], number))
     lines[number - 1] = text[:len(text) - len(text.lstrip())] + row["new"]
     path.write_text("\n".join(lines))
 
@@ -146,16 +148,17 @@ def fresh_copy(name, source=ROOT):
 
 def switched_copy(rows, located):
     """The copy with every switchable row behind its selector; returns the
-    copy and id -> reason for the rows left to textual copies."""
+    copy, id -> reason for the rows left to textual copies, and the switched
+    statements of each file."""
     copy = fresh_copy("switched")
-    outcome = switch.switch(copy, [(row, located[row["id"]]) for row in rows])
+    outcome, spans = switch.switch(copy, [(row, located[row["id"]]) for row in rows])
     with (WORK / "switched.csv").open("w") as handle:
         handle.write("id,selector,form\n")
         for row in rows:
             reason = outcome[row["id"]]
             handle.write("%s,%d,%s\n" % (row["id"], switch.number(row),
                                          "switch" if reason is None else "text: " + reason))
-    return copy, {key: reason for key, reason in outcome.items() if reason is not None}
+    return copy, {key: reason for key, reason in outcome.items() if reason is not None}, spans
 
 
 # =============================================================================
@@ -297,13 +300,22 @@ def prove(row, gold, gate, timeout, jobs=None):
     return process.returncode == 0 and "DONE (PASS" in output
 
 
-def text_copy(row, number, source, name):
+def text_copy(row, number, source, name, spans=None):
+    """A copy of source with the row applied as text. In a switched source
+    the row goes on the unswitched text of its statement."""
     copy = fresh_copy(name, source)
-    apply(copy, row, number)
+    if spans and row["file"] in spans:
+        path = copy / row["file"]
+        plain = (WORK / "plain" / row["file"]).read_text().split("\n")
+        lines = switch.apply_text(path.read_text().split("\n"), plain, spans[row["file"]],
+                                  row, number - 1)
+        path.write_text("\n".join(lines))
+    else:
+        apply(copy, row, number)
     return copy
 
 
-def run_one(row, number, switched, textual, args, provers):
+def run_one(row, number, switched, textual, args, provers, spans=None):
     """Verdict and seconds of one row's test, from its selector in the
     switched copy or from a textual copy of its own. A survivor with an eqy
     script also gets its proof, queued apart so that it holds no test slot."""
@@ -312,7 +324,7 @@ def run_one(row, number, switched, textual, args, provers):
     env = row_environment(copy, selector=switch.number(row))
     try:
         if textual:
-            copy = text_copy(row, number, switched, row["id"])
+            copy = text_copy(row, number, switched, row["id"], spans)
             env = row_environment(copy, seed=switched / "build" / "sim" / "models")
         status, output = pytest(copy, [row["test"]], args.timeout, env, first_failure=True)
         (WORK / (row["id"] + ".log")).write_text(output)
@@ -442,11 +454,12 @@ def main():
 
     # Switched and plain copies
     fresh_copy("plain")
+    spans = {}
     if args.text:
         switched = fresh_copy("switched")
         textual = {row["id"]: "every row as text" for row in runnable}
     else:
-        switched, textual = switched_copy(runnable, located)
+        switched, textual, spans = switched_copy(runnable, located)
     for row in runnable:
         if row["id"] in textual:
             print("%-4s as text, %s" % (row["id"], textual[row["id"]]), flush=True)
@@ -482,7 +495,7 @@ def main():
             for row in group:
                 if passed:
                     futures[row["id"]] = pool.submit(run_one, row, located[row["id"]], switched,
-                                                     row["id"] in textual, args, provers)
+                                                     row["id"] in textual, args, provers, spans)
                     futures[row["id"]].add_done_callback(lambda done, row=row: announce(row, done))
                 else:
                     results[row["id"]] = ("baseline fails", 0.0)

@@ -52,7 +52,9 @@ OPERATOR_START = re.compile(r"^(&&|\|\||[|&^+?]|==|!=|<=|>=)")
 def statement(lines, index):
     """First and last line of the statement holding lines[index]. A statement
     runs on where a line ends in an operator or leaves a bracket open, and
-    back where a line starts with one."""
+    back where a line starts with one. It also runs on where the next line
+    starts with an operator, since a row on the first line would otherwise
+    see only part of its statement."""
     first = index
     while first > 0:
         above = code(lines[first - 1]).strip()
@@ -66,7 +68,9 @@ def statement(lines, index):
     depth = sum(balance(code(lines[number])) for number in range(first, index + 1))
     while last + 1 < len(lines):
         here = code(lines[last]).strip()
-        if depth > 0 or (OPERATOR_END.search(here) and not here.endswith(":")):
+        below = code(lines[last + 1]).strip()
+        if depth > 0 or (OPERATOR_END.search(here) and not here.endswith(":")) or \
+                (not here.endswith(";") and OPERATOR_START.match(below)):
             last += 1
             depth += balance(code(lines[last]))
         else:
@@ -294,18 +298,46 @@ def switch_file(lines, plans):
 
     # the selector of each module, on the line that ends its header
     for line in sorted({header_end(lines, first) for first, _ in groups}):
-        text = code(result[line])
-        result[line] = text + (" int unsigned %s; initial if (!$value$plusargs(\"%s=%%d\", %s)) "
-                               "%s = 0;" % (SELECTOR, PLUSARG, SELECTOR, SELECTOR)) + \
-            result[line][len(text):]
+        result[line] = with_selector(result[line])
+    return result, sorted(groups)
+
+
+SELECTOR_DECLARATION = (" int unsigned %s; initial if (!$value$plusargs(\"%s=%%d\", %s)) "
+                        "%s = 0;" % (SELECTOR, PLUSARG, SELECTOR, SELECTOR))
+
+
+def with_selector(line):
+    text = code(line)
+    return text + SELECTOR_DECLARATION + line[len(text):]
+
+
+def apply_text(lines, plain, spans, row, index):
+    """The lines of a switched file with a row applied as text at index. The
+    switched statements that share lines with the row's statement first get
+    their unswitched text back, because there the row's line is empty or
+    holds a whole statement in one."""
+    first, last = statement(plain, index)
+    result = list(lines)
+    for start, end in spans:
+        if start <= last and end >= first:
+            result[start:end + 1] = plain[start:end + 1]
+    if not same(plain[index], row["old"]):
+        raise ValueError("%s: line %d does not hold the row's old text" % (row["id"], index + 1))
+    text = plain[index]
+    result[index] = text[:len(text) - len(text.lstrip())] + row["new"]
+    # a module header line keeps the selector that the switch gave it
+    if SELECTOR_DECLARATION in lines[index] and SELECTOR_DECLARATION not in result[index]:
+        result[index] = with_selector(result[index])
     return result
 
 
 def switch(copy, rows):
     """Apply every row of rows [(row, line number)] that can be switched to
     the files of copy. Returns id -> None for a switched row, or the reason
-    it must be applied as text."""
+    it must be applied as text, and file -> the (first, last) line indices of
+    each statement written again."""
     outcome = {}
+    spans = {}
     by_file = {}
     for row, line in rows:
         by_file.setdefault(row["file"], []).append((row, line))
@@ -321,5 +353,41 @@ def switch(copy, rows):
                 plans.append((row, found))
                 outcome[row["id"]] = None
         if plans:
-            path.write_text("\n".join(switch_file(lines, plans)))
-    return outcome
+            result, spans[name] = switch_file(lines, plans)
+            path.write_text("\n".join(result))
+    return outcome, spans
+
+
+# =============================================================================
+# Self-check
+# =============================================================================
+SAMPLE = """module sample (
+  input  logic a, b, c, d,
+  output logic y
+);
+  assign y = (a & b)
+      | (c & ~d);
+endmodule"""
+
+
+def self_check():
+    """Rows on both lines of a two-line statement share one chain, and a
+    row applied as text lands on the unswitched statement."""
+    plain = SAMPLE.split("\n")
+    first = dict(id="M1", operator="bitand_to_bitor", old="assign y = (a & b)",
+                 new="assign y = (a | b)")
+    second = dict(id="M2", operator="bitor_to_bitand", old="| (c & ~d);", new="& (c & ~d);")
+    plans = [(row, plan(plain, row, index)) for row, index in ((first, 4), (second, 5))]
+    assert all(isinstance(found, tuple) and found[:2] == (4, 5) for _, found in plans), plans
+    switched, spans = switch_file(plain, plans)
+    assert switched[4].strip() == ("assign y = (hmb_mutant == 1) ? ((a | b) | (c & ~d)) : "
+                                   "(hmb_mutant == 2) ? ((a & b) & (c & ~d)) : "
+                                   "((a & b) | (c & ~d));"), switched[4]
+    assert switched[5] == "" and SELECTOR_DECLARATION in switched[3]
+    text = apply_text(switched, plain, spans, second, 5)
+    assert text[3] == switched[3] and text[4:6] == [plain[4], "      & (c & ~d);"], text
+    print("switch.py self-check passed")
+
+
+if __name__ == "__main__":
+    self_check()
