@@ -97,11 +97,25 @@ proof holds from any state. The target prints one line with the verdict and
 the cell counts of both units and fails on any difference, on a missing
 count and on a proof that did not pass.
 
+A layout run on one tree can stand for another when the unit's netlist is
+the same on both. ``make pnr-netlists`` runs the synthesis step of
+``make pnr`` for every unit in ``PNR_UNIT`` on two cores and writes to
+``netlists.txt`` in the layout folder a line per unit with the first 16
+digits of the SHA-256 checksum of its ``1_2_yosys.v`` without the attribute
+lines, which carry source line numbers, and the count of its cell lines. For
+this release it was run on this release's tree and on the two earlier trees
+on which RA1 slice 0, RA2, the sequencer, the scheduler, the repair register
+file, the fuse controller, the distribution, the fail log and the collars
+were laid out, and each of those 24 units gave the same line on both trees.
+
 In the run on this release's RA1 RTL the two netlists were identical byte for byte.
 Both have 28,115 cells, of which 3,149 are flops, with the same counts for
 each of the 50 cell types and the same 13 ports. eqy proved all 4,038
 partitions equivalent. The run took 39 minutes, of which the proof took 34,
 and its processes together peaked at about 1.4 GB.
+That run was on an earlier tree, on which ``make pnr-netlists`` gave
+``ra1_1`` the same line as on this release's tree, and the same checksum as
+``ra1_0``.
 
 3. Constraints
 ==============
@@ -235,7 +249,9 @@ of this release ended with +20.5 ps of hold slack at the fast corner.
 The first stage of every hop pipeline of the test bus samples a unit input
 with no logic in between. With the ideal edge that unit stopped in clock tree
 synthesis, because the hold repair reached its cap. The hold repair after
-clock tree synthesis gave the figures below in ``make pnr PNR_UNIT=tbus``.
+clock tree synthesis gave the figures below in ``make pnr PNR_UNIT=tbus``,
+on the test bus before it was sized to its collars (section 4.8), with
+18,060 instances after resizing.
 
 .. list-table:: Test bus hold repair after clock tree synthesis
    :header-rows: 1
@@ -1102,9 +1118,13 @@ build of ``make synth-full`` after the change the test bus held 316,849
 cells, 130,910 flops and 69,362 um2, and its worst register path kept
 +1,390 ps.
 
-The test bus has not been laid out again since the change. Its layout
-wrapper keeps the full ``fail_t`` hop ports, so the collar ID and the bits
-above each memory's width are unconnected input ports of the unit.
+The layout wrapper of the test bus keeps the full ``fail_t`` hop ports, so
+the collar ID and the bits above each memory's width are unconnected input
+ports of the unit. After the change the unit's 3,386 ports no longer fitted
+the edge of a die at 40% utilization, so it is laid out at 20%. In
+``make pnr PNR_UNIT=tbus`` on this release's RTL it had 6,556 instances and
+reached the end with setup +842.1 ps at the slow corner and hold +22.4 ps at
+the fast corner.
 
 5. Gate-Level Test
 ==================
@@ -1119,9 +1139,9 @@ control output must be known from the first cycle after reset.
 ``make gls-rtl`` runs the same test on the pnr RTL under Verilator, and
 ``dv/gls/README.rst`` describes the test in full.
 
-On the netlist of the ``make synth-pnr`` run above, ``make gls`` passed.
-Power-on ended 268 cycles after reset, and the test ran 1,676 cycles with
-every checked output known in the 1,664 cycles after reset. ``make gls-generic`` runs the same test on a flat netlist of
+On the netlist of this release's ``make synth-pnr`` run, ``make gls``
+passed. Power-on ended 306 cycles after reset, and the test ran 1,677 cycles
+with every checked output known in the 1,665 cycles after reset. ``make gls-generic`` runs the same test on a flat netlist of
 Yosys gates in about 15 minutes, so that an X source can be found without the
 flow's synthesis.
 
@@ -1134,8 +1154,9 @@ run.
 
 The flow's metric reports after resizing, detailed placement, clock tree
 synthesis, global routing and the final step each search the worst path from
-every input to every register, at both checks. On the test bus (3,386 port
-bits, 18,060 instances after resizing) one such search took 90 to 110 s on the shared
+every input to every register, at both checks. On the test bus before it
+was sized to its collars (3,386 port bits, 18,060 instances after resizing)
+one such search took 90 to 110 s on the shared
 machine, and the reports took about 18 of the 21 minutes of resizing and
 detailed placement. The unit runs set ``SKIP_REPORT_METRICS``, because the
 unit figures come from ``syn/pnr/signoff.tcl`` and from the router's metrics.
@@ -1155,7 +1176,9 @@ The units of this release's layout table ran as listed below, with the
 wall time and peak memory of each group of flow steps. ``make pnr-report``
 lists every flow step with its cores. RA1 slice 0, RA2 and the sequencer ran
 with 8 router threads, each beside small units and tests only, and the other
-units with 2 cores each, one or two at a time.
+units with 2 or 3 cores each, one or two at a time. The access unit and the
+test bus ran together with 3 cores each, beside synthesis and tests, at a
+load of about 13 on eight cores.
 
 .. list-table:: Layout run time and peak memory by step group (``make pnr``)
    :header-rows: 1
@@ -1201,13 +1224,21 @@ units with 2 cores each, one or two at a time.
      - 0:18:33, 2.9 GB
      - 0:00:51, 0.5 GB
    * - Access
-     - 0:00:27, 0.3 GB
      - 0:00:25, 0.3 GB
-     - 0:01:06, 0.5 GB
-     - 0:00:22, 0.4 GB
-     - 0:01:44, 0.5 GB
-     - 0:10:14, 2.8 GB
-     - 0:00:33, 0.5 GB
+     - 0:00:32, 0.3 GB
+     - 0:01:10, 0.5 GB
+     - 0:00:24, 0.4 GB
+     - 0:02:24, 0.5 GB
+     - 0:22:17, 3.1 GB
+     - 0:01:23, 0.5 GB
+   * - Test bus
+     - 0:00:17, 0.3 GB
+     - 0:00:37, 0.3 GB
+     - 0:01:22, 0.5 GB
+     - 0:00:35, 0.4 GB
+     - 0:07:45, 0.6 GB
+     - 0:26:21, 4.8 GB
+     - 0:01:16, 0.7 GB
    * - Repair register file
      - 0:00:13, 0.3 GB
      - 0:00:43, 0.3 GB

@@ -63,9 +63,9 @@ pnr-lint:
 PNR_SAME_UNITS := ra1_0 ra1_1
 PNR_SAME_DIR   := $(PNR_DIR)/ra1_same
 
-.PHONY: pnr-ra1-same $(addprefix pnr-synth-,$(PNR_SAME_UNITS))
+.PHONY: pnr-ra1-same pnr-netlists $(addprefix pnr-synth-,$(PNR_UNITS))
 
-$(addprefix pnr-synth-,$(PNR_SAME_UNITS)): pnr-synth-%:
+$(addprefix pnr-synth-,$(PNR_UNITS)): pnr-synth-%:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
 	@mkdir -p $(PNR_OUT)
 	@echo "pnr $*: synthesis"
@@ -115,3 +115,25 @@ pnr-ra1-same:
 	echo "pnr-ra1-same: $$verdict, eqy $$proof$$counts," \
 	  "identical: $${same#, }, different: $${differ#, }"; \
 	exit $$status
+
+# -----------------------------------------------------------------------------
+# Unit netlist checksums
+# -----------------------------------------------------------------------------
+# Each unit asked for is synthesized as make pnr does it, and the checksum of
+# its netlist is taken without the attribute lines, which carry source line
+# numbers. Equal checksums from two trees show that a layout of one stands for
+# the other.
+PNR_NETLISTS := $(PNR_DIR)/netlists.txt
+
+pnr-netlists: PNR_CORES = 2
+pnr-netlists:
+	@rm -f $(PNR_NETLISTS)
+	@for unit in $(PNR_UNIT); do \
+	  $(MAKE) --no-print-directory pnr-synth-$$unit PNR_CORES=$(PNR_CORES) || exit 1; \
+	  netlist=$(PNR_DIR)/results/asap7/hmb_pnr_$$unit/base/1_2_yosys.v; \
+	  test -s $$netlist || { echo "pnr-netlists: no netlist $$netlist"; exit 1; }; \
+	  sum=$$(grep -v '^ *(\*.*\*) *$$' $$netlist | sha256sum | cut -c1-16); \
+	  cells=$$(grep -c '_ASAP7_75t_[RLS]\|fakeram\|fakeregfile' $$netlist); \
+	  echo "$$unit $$sum $$cells" >> $(PNR_NETLISTS); \
+	done
+	@cat $(PNR_NETLISTS)
