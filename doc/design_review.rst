@@ -8,13 +8,15 @@ Design Review Record
 The architecture was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second reading of the plan and the requirements
-added the cases R-12 and R-13. Each row below gives the failing case, its
+added the cases R-12 and R-13. The rows from R-14 on record faults found
+after the review, most of them in the block's own simulation, synthesis,
+gate-level and layout runs. Each row below gives the failing case, its
 severity, the fix made to the plan, and the test or run that covers it.
 
 2. Findings
 ===========
 
-The findings and their status are listed in the table below.
+The findings are listed in the table below.
 
 .. list-table:: Review findings
    :header-rows: 1
@@ -33,13 +35,13 @@ The findings and their status are listed in the table below.
    * - R-2
      - Abort and resume were refused while busy, so a stopped diagnosis could only be left by a reset, and an abort left its collar selected.
      - High
-     - ABORT is taken in any state and RESUME while stopped. ABORT sends END on every lane, drains, lets a load finish and marks unreported memories NOT_TESTED.
-     - ``test_top[abort_and_commands]``: abort mid-march, mid-analysis and mid-load, then status, ``func_busy`` and a following run.
+     - ABORT is taken in any state and RESUME while stopped. ABORT sends END on every lane, drains, lets a chain load or a fuse record in progress finish and marks unreported memories NOT_TESTED.
+     - ``test_top[abort_and_commands]`` aborts mid-march, mid-analysis and mid-load and then checks the memory status, ``func_busy`` and a following run. ``test_fuse[fuse_abort]`` aborts FUSE_PROG during the pulses of its first record and checks the pulses, the verify sense, the file words and FUSE_STATUS.NEXT against the model, in which that record finishes with its fused flag and no later record is programmed.
    * - R-3
      - The repair register file was never initialised, so a power-on with blank fuses could load a random repair and burn it in later.
      - High
      - A clear pass follows every ``clk`` reset before any other access.
-     - ``test_top[rrf_random_start]`` and ``test_top[resets_mid_operation]``, from random RAM content.
+     - ``test_top[rrf_random_start]`` and ``test_top[resets_mid_operation]`` (from random RAM content), ``test_fuse.py::test_fuse_power_on_load`` (a fuse record for each of the 256 collars of the load build, the chain image of every collar and the file words of seven against the model's sense) and ``test_fuse.py::test_fuse_absent`` (fuse controller left out, every file word and chain image empty after power-on).
    * - R-4
      - Sixteen 16-word memories on eight slots queued sixteen RA2 requests, and the last result came about 1,230 cycles after its last fail.
      - High
@@ -64,17 +66,17 @@ The findings and their status are listed in the table below.
      - The power-on load budget left out the fuse merge and a 16K by 144 memory gave an 80-bit image, 5,152 cycles before any merge.
      - High
      - Records merge as they are sensed, images are kept at 72 bits or less, and a 256-collar load build measures the target.
-     - ``test_power_on_load`` on the load build.
+     - ``test_power_on.py::test_power_on_load`` on the load build with blank fuses, and ``test_fuse.py::test_fuse_power_on_load`` with a record on each of the 256 collars, which checks ``repair_done`` within 5,000 cycles of the last sensed record and every chain image against the model.
    * - R-9
      - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
      - Medium
      - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
-     - ``make synth-pnr``: the worst register-to-register paths of the two RA1 slices have +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. ``make synth-full`` synthesized the eight RA1 slices of the full build (31,764 to 32,951 cells and 3,149 flops each), but its timing step did not finish, so they have no slack figure.
+     - In ``make synth-pnr`` the worst register-to-register paths of the two RA1 slices have +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
    * - R-10
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - ``make synth-pnr``: 2,900 test bus flops. ``make synth-full``: 133,604 test bus flops in the whole full build. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 140,272 test bus flops with the unit alone, 122,832 of them fail-word registers of the branch, merge, hop and root stages, and no failing path (+1,127 ps).
+     - The test bus cell counts of both builds after the sizing of R-28 are given in ``doc/physical.rst``, section 4.8. The test bus has 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
@@ -99,7 +101,7 @@ The findings and their status are listed in the table below.
      - The acknowledge that enters the ``tck`` synchronizer was decoded from the two-bit transfer state of ``hmb_tap_cdc``. A glitch of that decode after a ``clk`` edge could be sampled by ``tck`` as an acknowledge.
      - Medium
      - Every signal that enters a synchronizer comes directly from a flop of its own domain. The acknowledge is a flop set and cleared on the edges on which the state enters and leaves its acknowledge value, so the handshake timing is unchanged. ``a_ack_flop`` and ``a_accept_once`` check it in simulation.
-     - ``dv/tests/test_tap.py`` (Capture-DR on the sixth ``tck`` edge after Update-DR captures READY) and ``make formal-tap_cdc-prove formal-tap_cdc-cover``.
+     - ``test_tap[tap_registers]`` (Capture-DR on the sixth ``tck`` edge after the one that leaves Update-DR captures READY and the read data) and ``make formal-tap_cdc-prove formal-tap_cdc-cover``.
    * - R-16
      - An RRF_CMD write stored a valid spare beyond the memory of its collar, for example row 16 of a 16-row memory, and the chain image carried only its low ``row_bits`` bits, so the collar repaired row 0.
      - Medium
@@ -114,7 +116,7 @@ The findings and their status are listed in the table below.
      - Eight memories started by one REPAIR started one cycle apart in collar order, so the seventh (collar 6, distance 6) issued its last March C operation 18 cycles after 11N from the CMD write, over the 16 cycles of the specification. The other seven took 6 to 16 cycles.
      - Medium
      - While idle, the lowest enabled memories that fit one slot each within BUDGET, in collar-ID order, form the first batch with their weight sum. The batch is picked from the ENABLE mask in five pipeline stages by thermometer-coded rank counts, and its spare counts come from a spare use table kept in flops beside the RRF, so it is ready 6 cycles after an ENABLE write whatever its size. TEST and REPAIR start every batch memory in one cycle, entry k on slot k, either in the acceptance cycle or, when the command arrives first, in the cycle the batch is ready. The queue drops its own copies of the batch memories, and later memories start one per cycle from the queue head when a slot frees, so the strict order, the budget and the lowest free slot are unchanged. The scheduler checker covers the batch (``a_batch_all_free``, ``a_batch_ascending``, ``a_start_ascending``, ``a_batch_stream_match``, ``a_batch_drop_exact``, ``a_batch_spares_table``, ``a_batch_wait_bound``) and the RRF checker the table (``a_use_matches_word``).
-     - ``test_stress[every_read_fails]`` (``make test-stress``): 6 + d cycles for each of the eight memories, 12 worst at distance 6. ``test_top[march_c_every_collar]``, ``[march_c_full_depth]`` and ``[slots_and_budget]``. ``test_stress[worst_pairs_enable_last]`` (ENABLE written right before CMD): 9 + d cycles for each of the eight memories, 15 worst at distance 6.
+     - ``test_stress[every_read_fails]`` (``make test-stress``) gives 6 + d cycles for each of the eight memories, the worst being 12 at distance 6. ``test_stress[worst_pairs_enable_last]``, with ENABLE written right before CMD, gives 9 + d cycles for each of the eight memories, the worst being 15 at distance 6. The start order is also run by ``test_top[march_c_every_collar]``, ``test_top[march_c_full_depth]`` and ``test_top[slots_and_budget]``.
    * - R-19
      - The collar took its ID and its whole descriptor as parameters, so no two collars elaborated alike. The pnr build synthesized 16 collar modules for 15 geometries and the full build 256 for 22, each mapped on its own.
      - Medium
@@ -143,7 +145,7 @@ The findings and their status are listed in the table below.
    * - R-24
      - In a flat gate netlist of the pnr build started from X, the ENABLE change flag of the scheduler's pick stage (``prep_changed``) stayed unknown from reset until the first mask load, 260 cycles later, because its compare read the mask copy, which has no reset. The first idle cycle restarts the preparation whatever the flag, so the run went on, but the flag is control state.
      - Low
-     - The compare waits for a valid bit that is reset and set by the first load. The registers left without reset, and the valid bits that guard them, are listed in the scheduler notes.
+     - The compare waits for a valid bit that is reset and set by the first load. The registers left without reset, and the valid bits that guard them, are listed in ``doc/sched.rst``, section 7.
      - ``make gls-generic`` and ``make gls`` (pass, power-on in 268 cycles), and ``test_top.py`` and ``test_power_on.py``.
    * - R-25
      - Pre-placement timing of ``make synth-pnr`` missed the 2.083 ns clock by 467 ps on three paths from ``out_valid_q`` of the slot 0 address generator, to a fail log macro data pin and to two RA1 slice 0 flops. That flop cleared every bit of ``afail.bits`` behind it, so it drove the whole data width through two or three cells.
@@ -153,35 +155,50 @@ The findings and their status are listed in the table below.
    * - R-26
      - In the routed sequencer unit (``make pnr PNR_UNIT=seq``) the path from input ``uc_elem`` to output ``uc_rdata`` missed setup by 58.4 ps (TNS -385.6 ps). The store was read through its multiplexer from the register file's address in the same cycle, and the register file built the byte-masked write word from that read and sent it back, so one cycle held a path from the access unit through the sequencer and back, although the two sit apart in the chip.
      - Medium
-     - The register file drives ``uc`` from registers, and the sequencer merges the write strobes itself and registers the readback. A microcode read has three wait states on APB, and a write reaches the store one cycle after it is taken. A held command is sent on ``uc.ready_next``, so the hold after a microcode write stays at four cycles. The other input-to-output paths of the layout wrappers are listed in the physical notes (3.5) with their budgets in ``syn/hmb_top.sdc``.
-     - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq`` on this release: every net routed, no DRC violation, setup +252.6 ps at the slow corner, hold +20.5 ps at the fast corner, and no input-to-output path at either corner.
+     - The register file drives ``uc`` from registers, and the sequencer merges the write strobes itself and registers the readback. A microcode read has three wait states on APB, and a write reaches the store one cycle after it is taken. A held command is sent on ``uc.ready_next``, so the hold after a microcode write stays at four cycles. The other input-to-output paths of the layout wrappers are listed in ``doc/physical.rst``, section 3.5, with their budgets in ``syn/hmb_top.sdc``.
+     - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq`` on this release routed every net with no DRC violation, a setup slack of +252.6 ps at the slow corner, a hold slack of +20.5 ps at the fast corner and no input-to-output path at either corner.
    * - R-27
      - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
      - Medium
      - Before placement the clocks are ideal and every ``clk`` register captures on the rising edge, so ``syn/timing.tcl`` replaces the input delays of the SDC by the equivalent maximum delay from the ports (1,458 ps on ``clk``). Ports that another constraint names, and clocks with falling-edge registers, keep their input delays. The layout flow keeps the SDC as it is.
-     - ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: timing step 402 s, worst slack +1,126.8 ps and register-to-register +1,419.0 ps as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr``: the same timing report with and without the conversion. ``make synth-full``: timing step 577 s at 7.92 GB, worst slack +340.2 ps, no failing endpoint.
+     - The timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 402 s and gave the same worst slack (+1,126.8 ps) and register-to-register slack (+1,419.0 ps) as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr`` give the same timing report with and without the conversion. The timing step of ``make synth-full`` took 577 s at 7.92 GB and gave a worst slack of +340.2 ps with no failing endpoint.
    * - R-28
      - In the full build every last-hop stage, leaf merge register and branch stage of the test bus carried the whole 144-bit fail word and the collar ID, although most memories are 16 to 72 bits wide and a collar's ID is fixed by its position. The test bus took 140,272 flops, 122,832 of them fail word registers, and 88,997 um2, more than the 256 collars together.
      - Medium
      - A collar's last-hop stages hold its valid, last and tag bits and its own memory width. The leaf puts the collar ID on the word where it enters the merge, and the merge, branch, group and root registers hold the widest memory they serve. The fail lane carries the same word in the same cycle. ``a_fail_in_width`` checks that a collar's word carries its own ID and no bit above its width.
-     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``: 130,952 flops and 69,453 um2, timing not finished (``doc/physical.rst``, section 4.8). ``make synth-full``: the test bus at 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
+     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gives the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (``doc/physical.rst``, section 4.8). In the whole full build of ``make synth-full`` the test bus has 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
    * - R-29
      - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
      - Medium
      - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
-     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. ``make pnr PNR_UNIT=ra2``: no global routing overflow at 30%, detailed routing at 1,093 violations after three passes and 8.6 GB when it was stopped. ``make pnr PNR_UNIT=ra1_0``: killed at 7.4 GB in the first detailed routing pass beside the RA2 run. On this release's RTL and SDC, routed alone with 8 threads, both reached the end with every net routed and no DRC violation: RA2 in 0:32:26 at 9.7 GB (setup +125.5 ps, hold +45.4 ps), RA1 slice 0 in 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps).
+     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On this release's RTL and SDC, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps). These runs show that both units complete when each is routed alone.
    * - R-30
      - In the routed RA1 slice 0 (``make pnr PNR_UNIT=ra1_0``) the path from input ``abort_stop_en`` through one AND gate to output ``halt`` missed setup by 57.8 ps at the slow corner. CTRL.ABORT_STOP passed the register file, the scheduler and RA1 into the sequencer's end decision in one cycle, and the scheduler passed its STOPPED and BUSY status on in the same cycle from their sources in other units. The path was also charged the unit's own clock latency, because its input delay starts at the earliest register clock (190 ps into the tree) while its output delay keeps the ideal edge.
      - Medium
-     - ``halt`` is registered with CTRL.ABORT_STOP applied ahead of the flop, the scheduler registers ABORT_STOP, STOPPED and its power-on busy, and the ``busy`` port is the OR of the scheduler's and the register file's flops in ``hmb_ctrl``. The cycles are given in interface 5.1 and the CTRL row of the register map. The port-to-port budgets that stay are widened by the unit's clock arrival (R-31).
-     - ``make pnr PNR_UNIT=ra1_0``: no input-to-output path, setup +86.4 ps at the slow corner, hold +22.3 ps and +29.2 ps, every net routed, no DRC violation. The RA bench ``early_abort_and_halt``, ``test_must_repair[early_abort_stop]``, ``test_status_timing`` (``abort_stop_timing``, ``diag_stop_status``, ``power_on_busy``), ``test_chain_timing`` and the checker ``a_halt_irreparable``.
+     - ``halt`` is registered with CTRL.ABORT_STOP applied ahead of the flop, the scheduler registers ABORT_STOP, STOPPED and its power-on busy, and the ``busy`` port is the OR of the scheduler's and the register file's flops in ``hmb_ctrl``. The cycles are given in interface specification 5.1 and 15.2 and in the CTRL row of its register map. The port-to-port budgets that stay are widened by the unit's clock arrival (R-31).
+     - ``make pnr PNR_UNIT=ra1_0`` routed every net with no DRC violation and no input-to-output path, a setup slack of +86.4 ps at the slow corner and hold slacks of +22.3 ps and +29.2 ps. The cycles are checked by the RA bench case ``early_abort_and_halt``, ``test_must_repair[early_abort_stop]``, ``test_status_timing`` (``abort_stop_timing``, ``diag_stop_status``, ``power_on_busy``), ``test_chain_timing`` and the checker ``a_halt_irreparable``.
    * - R-31
      - Every port-to-port path that a layout unit keeps (the collar's functional path, the register file grant, RA2's slot release, the scheduler's register file request, the reset paths of the access and fuse units) was launched at the unit's earliest register clock and captured at the ideal edge, so the unit's clock latency, about 100 ps in a collar and 190 ps in RA1, was charged to a path that neither starts nor ends at one of its registers.
      - Medium
      - ``syn/pnr/hold.tcl`` widens each budget of ``syn/hmb_top.sdc`` by the latest clock arrival at the reference pin whenever it takes the reference, from the budgets saved at the first repair, and ``syn/pnr/signoff.tcl`` does the same on the extracted parasitics. The signoff reports each unit's worst input-to-output path at both corners, and ``syn/pnr_report.py`` puts it in the layout table.
-     - ``make pnr`` (the port-to-port columns of the layout table), for example collar 0 at +208.7 ps at the slow corner on ``hop_cmd`` to ``mem_req`` with its 500 ps share. A small OpenSTA case outside the make targets showed the widened budget cancelling the reference latency exactly.
+     - ``make pnr`` (the port-to-port columns of the layout table), for example collar 0 at +208.7 ps at the slow corner on ``hop_cmd`` to ``mem_req`` with its 500 ps share.
    * - R-32
-     - A command whose write the register file took in the last cycle of BUSY reached the scheduler one cycle later, found it idle and ran, although interface 5.1 says that a command written while BUSY is set is ignored and a STATUS read in that cycle returned BUSY set.
+     - A command whose write the register file took in the last cycle of BUSY reached the scheduler one cycle later, found it idle and ran, although interface specification 5.1 says that a command written while BUSY is set is ignored and a STATUS read in that cycle returned BUSY set.
      - Low
-     - The register file refuses every command but ABORT and RESUME that it takes while BUSY is set, with ERROR.CMD, and interface 5.1 now names the cycle in which a command is judged and the cycles of BUSY, IRQ.DONE and ERROR.CMD around it.
+     - The register file refuses every command but ABORT and RESUME that it takes while BUSY is set, with ERROR.CMD, and interface specification 5.1 now names the cycle in which a command is judged and the cycles of BUSY, IRQ.DONE and ERROR.CMD around it.
      - ``test_status_timing`` (``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``, ``command_at_first_idle_read``, ``command_before_first_idle_read``, ``refused_while_busy``, ``refused_when_idle``, ``power_on_first_command``).
+   * - R-33
+     - After the test bus was sized to its collars, its layout stopped at pin placement, because its 3,386 ports needed more than the 2,468 pin positions on the edge of a die at 40% utilization.
+     - Low
+     - The test bus is laid out at 20% utilization, as the access unit is (``syn/pnr/config.mk``).
+     - ``make pnr PNR_UNIT=tbus`` reached the end with every net routed, no DRC violation, setup +842.1 ps at the slow corner and hold +22.4 ps at the fast corner.
+   * - R-34
+     - Interface specification 5.1 and 11.5 left five cycles open: when a held command that the microcode rule refuses sets ERROR.CMD, which ends set IRQ.DONE, what ABORT does during power-on, how long a CMD write waits behind the previous command, and when IRQ.DONE is set after an ABORT that holds BUSY one cycle longer.
+     - Low
+     - The specification now states the RTL's behavior in each case, and the register header gives the ID fields.
+     - ``test_busy_edges`` (``microcode_rule_at_the_write``, ``abort_at_the_end``, ``power_on_abort_resume``, ``second_command_while_held``, ``idle_commands_change_nothing``).
+   * - R-35
+     - After the scheduler's STOPPED status was registered, its checker still read the registered bit, so ``a_resume_stopped`` fired on a RESUME that the scheduler rightly took in the first cycle of a stop, two cycles before a STATUS read could return STOPPED set. Interface specification 15.2 did not say in which cycle RESUME is judged.
+     - Low
+     - The checker reads the scheduler's own stop, and interface specification 15.2 now states that a RESUME completing in either of the two cycles before the first STATUS read with STOPPED set is taken.
+     - ``test_busy_edges`` (``resume_two_before_stopped``, ``resume_one_before_stopped``, ``resume_at_the_stop_edges``).

@@ -41,7 +41,9 @@ The builds used are listed below.
      - 16, one per collar
      - ``test_top.py``, ``test_fuse.py``, ``test_tap.py``, ``test_random.py``,
        ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``,
-       ``test_chain_timing.py``, ``test_pause.py``, ``test_small_memory.py``
+       ``test_chain_timing.py``, ``test_pause.py``, ``test_small_memory.py``,
+       ``test_status_timing.py``, ``test_commands.py``, ``test_microcode.py``,
+       ``test_must_repair.py``, ``test_mutant_kills.py``
    * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
@@ -54,11 +56,21 @@ The builds used are listed below.
      - ``rtl/hmb_load.f``
      - none (read data tied to zero)
      - ``test_power_on.py``, ``fuse_power_on_load``
+   * - sweep
+     - ``rtl/hmb_sweep.f``
+     - 256, one per collar
+     - ``test_pairs.py``, ``test_fuse_cut.py``
 
 The test files are in ``dv/tests``. ``make test`` runs them through pytest,
-and ``make test-top`` runs the top-level files alone. Each build is compiled
-once and its tests run in parallel simulator processes. ``HMB_SEED`` selects
-another seed.
+together with the unit benches of ``dv/units`` and the model tests of
+``dv/model`` (sections 4.16 and 4.17). ``make test-top`` runs the nine files
+of ``TOP_TESTS`` in ``dv/tests.mk``: ``test_top.py``, ``test_diag.py``,
+``test_fuse.py``, ``test_tap.py``, ``test_power_on.py``,
+``test_sram_model.py``, ``test_sequencer.py``, ``test_chain_remap.py`` and
+``test_chain_timing.py``. The sweep build files are collected only with
+``HMB_LOAD_TESTS=1``, which ``make test-load`` sets, so ``make test`` leaves
+them out (section 4.15). Each build is compiled once and its tests run in
+parallel simulator processes. ``HMB_SEED`` selects another seed.
 
 The test build holds exactly one full-depth (16K-word) memory, collar 7.
 Only ``march_c_full_depth`` runs a march on it to the end, so the regression
@@ -286,8 +298,12 @@ make target that runs it.
      - ``every_read_fails`` (``make test-stress``)
      - At most 16 cycles for each of the eight memories.
    * - ``WORST_PAIRS case=<command> collar=<c> ... overhead=<n>``
-     - ``worst_pairs_test``, ``worst_pairs_repair`` (``make test-stress``)
+     - ``worst_pairs_test``, ``worst_pairs_repair``,
+       ``worst_pairs_enable_last`` (``make test-stress``)
      - At most 16 cycles for each of the eight memories.
+   * - ``MARCH_C_PAIR collar=<c> distance=<d> read_lat=<r> ... overhead=<n>``
+     - ``march_c_pairs`` (``make test-load``)
+     - At most 16 cycles for each of the 21 pairs.
    * - ``STRESS_RA2_LATENCY case=<case> collar=<c> cycles=<n>``
      - ``every_read_fails``, ``stuck_columns`` (``make test-stress``)
      - At most 1,024 cycles.
@@ -297,7 +313,8 @@ make target that runs it.
 
 The test build covers every distance (0 to 6) and every read latency (1 to 3),
 and distance 6 with each read latency, but not every pair of the two. The
-start overhead grows with the distance and not with the read latency.
+sweep build holds every pair (section 4.15). The start overhead grows with
+the distance and not with the read latency.
 
 4.4 Repair rounds
 -----------------
@@ -361,7 +378,15 @@ SRAM-port sequence with ``hmb_model.diag``, and are listed below.
    * - ``last_read_before_end``
      - STOP_N reached on the last read before END. The memory completes and the next one runs.
    * - ``fail_log_absent``
-     - ``FAIL_LOG_EN`` = 0. Reset, power-on, DIAG and RESUME refused, FLOG registers zero, a TEST run.
+     - ``FAIL_LOG_EN`` = 0, run by the pytest item ``test_diag_absent``. Reset, power-on, DIAG and RESUME refused, FLOG registers zero, a TEST run.
+   * - ``test_model_entry_layout``
+     - No simulator. A log entry with every field set packs into the FLOG_DATA words (collar, element, operation and loop count in word 0, row and column-mux position in word 1, failing bits from word 2 on) and decodes back to the same entry.
+   * - ``test_model_resume_keeps_every_fail``
+     - No simulator, STOP_N 1, 2, 3, 5, 96 and 200. Two memories of 8 rows (column-mux 2, distance 6, read latency 3) run March C with seven faults and one. For every stop delay from one below the first fail return to the round trip, the model's reference stops pass its stop check, the logs predicted at the stops joined together equal the log of a run without stops, and every log but the last holds at least the effective STOP_N and at most 128 entries.
+   * - ``test_model_flags_late_and_missing_stops``
+     - No simulator. The model's stop check reports a stop later than the round trip plus its slack, a missing stop and a stop after END. With one fail on the last OP and STOP_N 4 it expects no stop.
+   * - ``test_model_overflow``
+     - No simulator. 300 fails give a log of the first 128 entries and DROPPED 172.
 
 The fuse tests of ``test_fuse.py`` compare the fuse array, the program
 pulses, the senses and the repair register file with ``hmb_model.fuse``, and
@@ -400,6 +425,12 @@ repair registers of every collar (section 3).
      - Load build. A record for every collar, and the cycles from the last sensed record to ``repair_done``.
    * - ``fuse_absent``
      - ``FUSE_EN`` = 0. Fuse ports inactive, fuse commands refused, FUSE_STATUS zero.
+   * - ``test_fuse_record_format``
+     - No simulator. The marker, collar, kind, spare index, address, zero bit and 0-bit count of a record at their bit positions, and its decode. The record is valid, all zero is blank, and the record with any one bit flipped, a spare index beyond the collar's spares, or a row or IO one beyond the memory of collar 13 is bad. The program order is the marker, then the other 1 bits upward.
+   * - ``test_fuse_sense_and_program``
+     - No simulator. The model's sense stops at the first blank record, counts a bad one, and lets a later record for a spare replace an earlier one. Its program writes one record per unfused spare from NEXT, marks the spares fused so that a new sense reads them back fused and not fresh, sets the error when a record is written over one already programmed, and leaves a spare beyond its memory valid and not fused without a record.
+   * - ``test_fuse_chain_image``
+     - No simulator. The chain image of a file word with a row spare and a column spare holds each valid bit and address at its field position, and the image decodes back to the same repair.
 
 The TAP tests of ``test_tap.py`` drive ``tck`` through cocotbext-jtag with a
 monitor of the TAP controller, and are listed below.
@@ -412,6 +443,8 @@ monitor of the TAP controller, and are listed below.
      - Checks
    * - ``tap_instructions``
      - IDCODE after power-up, IR capture, BYPASS and unknown codes, the REG_ACCESS length, and ``trst_n`` with ``tck`` stopped from random states.
+   * - ``tap_id_fields``
+     - ID over APB and REG_ACCESS and IDCODE after power-up, decoded field by field against the interface specification: the prefix ``HMB`` in ASCII, release 1.0, an IDCODE version equal to the ID's major version, part number 0x484D, manufacturer 0 and bit 0 set.
    * - ``tap_registers``
      - REG_ACCESS reads, writes and refused accesses with ``tck`` at 50 MHz.
    * - ``tap_slow_clock``
@@ -431,8 +464,19 @@ monitor of the TAP controller, and are listed below.
      - Power-on with ``trst_n`` high throughout and the TAP request flop set to 1. Test-Logic-Reset alone clears it, and the first read (ID) and a write after it complete with the right data.
    * - ``tap_reset_mid_march``
      - ``trst_n`` alone while a March C runs on two memories (one of 1K words) and APB reads go on, then a TAP read of STATUS in the first scan after it. The APB reads, the port OPs, the memory status and ERROR are untouched.
+   * - ``tap_rrf_cmd_beyond_memory``
+     - Six of the RRF_CMD write cases of ``rrf_cmd_beyond_memory`` (section 4.14) on collar 5, written through the TAP alone. The capture of the RRF_CMD write shows no error, ERROR.CMD is set exactly for the writes that the model refuses, and the word and fresh flags read back over APB equal the model's.
    * - ``tap_absent``
      - ``TAP_EN`` = 0. ``tdo`` and ``tdo_en`` stay low and REG_ACCESS changes nothing.
+
+``test_regs_header.py`` needs no simulator. It reads the register map and the
+TAP instruction table of the interface specification and compares the
+offsets, array sizes, reset values and instruction codes of
+``sw/hmb_regs.h`` with them. ``HMB_ID_VALUE`` and ``HMB_TAP_IDCODE`` are
+compared with the values composed from the field definitions of ID and
+IDCODE. The register offsets, ID value, IDCODE and instruction codes of
+``hmb_env.py`` and ``tap_env.py`` are checked against the same tables. A row
+or field that the test cannot parse fails it.
 
 4.6 Resets
 ----------
@@ -517,6 +561,27 @@ tests are listed below.
      - A reset cuts a FUSE_PROG pulse. ``efuse_prog`` is low during reset,
        the half-programmed record is bad at the next sense, and a second
        FUSE_PROG writes behind it.
+   * - ``fuse_missing_ones``
+     - A power-on sense of an array that holds, for five valid records,
+       copies with 1 bits missing: every cut of the program order, each
+       single 1, random sets, pairs from one lane of the former parity
+       check and every 1 of the 0-bit count. A row record of collar 0x82
+       cut after bit 23, which reads as collar 0, comes first. The model
+       must class every damaged copy bad. The senses, error pulses, NEXT,
+       BAD and file after the sense and the chain images of the load equal
+       the model's, so the valid records between the damaged ones still
+       merge.
+
+Each case is its own pytest item (``test_rrf_bench[<case>]``), and
+``test_rrf_sense_latency[<n>]`` runs ``sense_latency`` at the other
+latencies. ``test_rrf_ram_macros`` runs the eight cases in one simulator on a
+build with ``HMB_RAM_MACROS``, in which the register file words are held in
+register file macros. ``test_rdist_wide_field`` runs no simulation. It lints
+``hmb_rdist_chain`` with Verilator on the test build table and on a copy in
+which collar 7 has 20,000 rows. The first must pass, and the second must
+stop with the message that the kept field does not fit, because a row
+address one bit wider than a spare field would otherwise be streamed cut to
+its low bits.
 
 The bench prints the figures below, all measured by ``make test``.
 
@@ -754,7 +819,8 @@ listed below.
        and every read at an odd column-mux position fails on every IO, on
        collars 0, 5, 11, 13, 12, 14, 9 and 15. Column spares turn
        must-repair at full rate and the retests start further rounds.
-   * - ``worst_pairs_test``, ``worst_pairs_repair``
+   * - ``worst_pairs_test``, ``worst_pairs_repair``,
+       ``worst_pairs_enable_last``
      - March C on the eight memories below full depth with the highest pairs
        of distance and read latency in the descriptor table, taken through
        the model (collars 3, 4, 5, 6, 9, 10, 11 and 15, distance 3 to 6),
@@ -765,7 +831,15 @@ listed below.
        and the last OP of each first march must come at most 11N + 16
        cycles after the cycle in which the CMD write completes. The REPAIR
        case also checks the reloads and the repair registers of every
-       collar (section 3).
+       collar (section 3). ``worst_pairs_enable_last`` runs the TEST with
+       ENABLE cleared beforehand and the ENABLE word of the eight memories
+       written as the last write before CMD.
+   * - ``test_worst_pairs``
+     - No simulator. The eight collars are below full depth and include
+       the deepest distance below full depth, no other collar below full
+       depth has a higher pair of distance and read latency, and the model
+       repairs each memory's two stuck-at cells with REPAIRED as its only
+       end.
    * - ``fail_log_full_rate``
      - DIAG with every read failing on collars 12 and 3, with STOP_N 0 (the
        log overflows, DROPPED counts the rest) and 96.
@@ -842,6 +916,15 @@ model. Their cases are listed below.
      - ``func_busy`` covers only the collar under test, a functional request
        to it is ignored, and the other collars serve accesses during the
        march.
+   * - ``test_sequencer_programs``
+     - No simulator. Every program of the cases passes on a fault-free
+       memory in the model on each collar it runs on and stays within
+       16K + 1 OPs. The largest program has 16 elements of eight operations,
+       every operation bit at every position and every combination of
+       direction, order and background, as has the order program. The
+       last-operation program has one element of each length from 1 to 8,
+       and the geometry set holds at least six pairs of column-mux factor
+       and read latency.
 
 The eFuse model can hold a record or a stuck-at mask set at time zero.
 ``Env.start`` clears it through the peek ports while ``rst_n`` is low, so
@@ -962,6 +1045,17 @@ The cases are listed below.
        and 9 start after it. Under BUDGET 24, collar 10 runs alone and
        collars 11, 12 and 13 start after it. The later memories cover
        distances 0 to 6, and their SELECT cycles must be consecutive.
+   * - ``test_chain_timing_stimulus``
+     - No simulator. In ``hmb_model.chain`` the breaks of
+       ``chain_break_returned`` fail the check with every collar holding
+       its new image, the break of ``chain_break_image`` passes with a
+       wrong image and makes the next LOAD of the same file fail, and the
+       link of collar 6 held at 1 fails the power-on check and leaves ones
+       in the chain. The batch covers distances 0 to 6 with collar 14 above
+       it. In each later group the first memory fits the budget alone but
+       not with the second, and the others fit together. The run collars
+       cover distances 0, 1, 2, 5 and 6 and read latencies 1 to 3, and the
+       REPAIR collars are REPAIRED after one round or PASS.
 
 The RUN_CYCLES values printed by ``run_cycles_march_c`` and
 ``run_cycles_repair`` under ``make test-top`` on the test build are listed
@@ -1062,6 +1156,19 @@ logs, statuses and repairs come from the model. The cases are listed below.
    * - ``register_limits_small``
      - RRF_CMD writes at the last row and IO of each memory are taken and one
        beyond is refused with ERROR.CMD.
+   * - ``test_pause_programs``
+     - No simulator. The long pause, DIAG and pause field programs pass on a
+       fault-free memory in the model on collars 0, 1, 5, 11, 12 and 13.
+       Their pause lengths use bits 13 and 16 as the cases state, the pause
+       elements of the field program set ``down``, ``col_fast`` and all four
+       backgrounds, and the DIAG collars have at least 16 words.
+   * - ``test_small_geometries``
+     - No simulator. The build holds a one-row memory of fewer than eight
+       IOs, a one-word memory and a memory of more than one row and fewer
+       than eight IOs. Each repair map is REPAIRED in the model with both
+       spare kinds and at most one new row and one new IO per round. Each
+       chosen corner cell fails March C, and on the one-word memory the
+       looped march gives more than eight fails and a required first stop.
 
 4.13 Status timing
 ------------------
@@ -1106,6 +1213,569 @@ below.
    * - ``diag_stop_status``
      - STOPPED at a DIAG stop, its clear by RESUME, and FLOG_DATA refused
        while BUSY is set and STOPPED is not, with the logs against the model.
+   * - ``test_status_timing_stimulus``
+     - No simulator. The five cells of the early abort case lie on five rows
+       and five IOs of collar 5, one more than its spares, and the model
+       finds the memory irreparable. The read that fails the fifth cell
+       comes late enough that the latest CTRL write which must still count
+       completes at least three cycles after the CMD write. On collar 11 the
+       second DIAG fail is read before the first can return, the first stop
+       at STOP_N 1 falls on the first fail with no later fail issued before
+       it, and the log predicted for every resume point up to the last
+       issue holds the first two entries.
+
+4.14 Commands, microcode and must-repair lines
+----------------------------------------------
+
+``test_commands.py``, ``test_microcode.py``, ``test_must_repair.py`` and
+``test_mutant_kills.py`` run on the test build. Expected OPs, statuses, file
+words and spares come from the model, and the RRF_CMD limits from
+``hmb_model.fuse.rrf_write``. The cases are listed below.
+
+.. list-table:: Command, microcode and must-repair tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``unknown_opcodes``
+     - Opcodes 0 and 9 to 15 while idle, then, during a March C on the
+       1K-word collar 6, the same opcodes and TEST, REPAIR, DIAG, LOAD,
+       FUSE_SENSE, FUSE_PROG and RESUME. Each sets ERROR.CMD and leaves BUSY
+       as it was. The march still matches the plan, collar 6 ends PASS and
+       CNT_PASS reads 1.
+   * - ``rrf_cmd_beyond_memory``
+     - 14 RRF_CMD writes over APB on each of collars 1, 2, 3, 4, 5, 8 and 13:
+       valid spares below, at and far beyond the row count and the width,
+       invalid fields beyond them, one spare beyond among valid ones, values
+       between the two limits as a row and as a column, and a cleared word.
+       No write gets PSLVERR, ERROR.CMD is set exactly when the model
+       refuses the write, and the word and fresh flags read back equal the
+       model's. A LOAD of the last row and IO of every memory then ends
+       with REPAIR_DONE and no error, and the SRAM ports show the remap.
+   * - ``first_element_kinds``
+     - TEST on collars 0, 1, 8 and 14 (read latency 1 to 3, column-mux 1 to
+       8, one with row twist) with twelve programs. They start with a
+       pause, a zero pause, a looping zero pause or an element that loops
+       on itself, hold a looping zero pause second or last, end in a zero
+       pause, or hold one element, one pause or one zero pause only. Every OP and status
+       against the model.
+   * - ``full_store``
+     - Sixteen elements without a ``last`` bit, with a loop from element 9
+       back to element 6 and a stuck-at cell on collar 8, run to element 15,
+       then the same program with ``last`` on element 15. Every OP and
+       status against the model.
+   * - ``chained_zero_loops``
+     - Four programs in which a looping zero pause reaches another one
+       (directly, across a skipped pause, through a loop target, and as the
+       first two elements). TEST and REPAIR are each refused with ERROR.CMD
+       and BUSY low, and collar 0 stays NOT_TESTED. The same store with the
+       second pause no longer looping then runs against the model.
+   * - ``must_repair_lines``
+     - REPAIR with March C on collars 9, 4, 5, 2 and 13 at once. IOs fail on
+       several rows and rows on several bits, so that columns and rows turn
+       must-repair over the spares of the other kind, beside single cells.
+       Status, CNT_REPAIR, CNT_IRREP and CNT_PASS against the model, and
+       every collar not enabled NOT_TESTED. A REPAIRED memory must hold a
+       file word that covers every faulty cell with the minimum number of
+       spares and no fresh flag, pass in the model with that word, and show
+       the planned march and retest.
+   * - ``early_abort_stop``
+     - Collar 4 with four rows of two failing bits, which its spares cannot
+       repair, and collar 2 with a repairable map, under REPAIR without and
+       with CTRL.ABORT_STOP. Without it both marches run to the end. With it
+       collar 4 is IRREPARABLE before the end of its march, its OPs up to
+       the stop match the plan, and collar 2 is REPAIRED as before.
+   * - ``enable_write_mask``
+     - 30 ENABLE writes with fixed and random data and byte strobes over the
+       eight words. Every read back, and a last read of all eight words,
+       equals the bytes written merged over the bytes kept, with no bit at
+       or above the collar count.
+
+4.15 Sweep build
+----------------
+
+The sweep build has 256 collars, 1,024 fuse records and one SRAM model per
+collar. Collars 0 to 20 hold one pair each of distance (0 to 6) and read
+latency (1 to 3), which ``test_pairs.py`` checks first. ``test_pairs.py`` and
+``test_fuse_cut.py`` run on it under ``make test-load``, outside the
+regression, with a power-on limit of 60,000 cycles. The model carries no
+line coverage, and ``make coverage`` does not count these runs. The cases
+are listed below.
+
+.. list-table:: Sweep build tests
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Checks
+   * - ``march_c_pairs``
+     - March C on each pair collar alone, with the microcode, ENABLE and
+       BUDGET writes before CMD in three orders in turn and BUDGET changed
+       at every run. Every OP against the plan on its cycle, no OP at
+       another collar, status PASS, and the overhead ``t1 - t0 + 1 - 11N``
+       from the CMD write to the last OP at most 16 cycles. The overhead is
+       printed for every pair and for the worst one.
+   * - ``attribution_pairs``
+     - One REPAIR of the 21 pair collars. Each holds a stuck-at cell that
+       fails the last read before a direction reversal and a word with as
+       many stuck bits as the memory has spare IOs. Every memory must be
+       REPAIRED (CNT_REPAIR 21) with a word that covers its cells with the
+       model's minimum on the lowest spare indexes, without fused or fresh
+       flags, and that passes in the model. The march and the retest match
+       the plan, and functional accesses show the remap.
+   * - ``fuse_cut_early_pulses``, ``fuse_cut_late_pulses``
+     - A row spare of collar 0x93 (spare 1, row 0x5A3), whose record has 15
+       1 bits, programmed on a blank array with ``rst_n`` low from the cycle
+       after pulse n, for n from 1 to 8 and from 9 to 15. The pulses up to
+       the cut follow the model's program order with the timing of
+       interface 12.4 and full length, and an ID read in the first cycle
+       after the reset returns the ID. The cut record reads back bad at the
+       next sense (NEXT 1, BAD 1, ERROR.FUSE) and no collar takes its spare.
+       The file of all 256 collars equals the model's. The spare is then
+       programmed again at NEXT, with pulses, verify senses, array, file
+       word, NEXT, ERROR and IRQ.DONE against the model, and a further
+       power-on applies it fused. A cut after the last pulse leaves a whole
+       record, which the model takes as valid.
+   * - ``fuse_full_array``
+     - 1,024 random valid records preloaded. The sense gives NEXT 1,024 and
+       no bad record, and FUSE_PROG of a fresh spare of collar 0x93 gives no
+       pulse and sets ERROR.FUSE, as the model's program does.
+
+4.16 Unit benches
+-----------------
+
+Each unit bench builds its units in a harness of its own under Verilator
+with assertions on, and checks them from cocotb against a Python reference.
+The benches carry no coverage and are part of ``make test``. The repair storage bench is described in section
+4.7, and the others are listed below.
+
+.. list-table:: Unit benches
+   :header-rows: 1
+
+   * - Bench
+     - Units
+     - Reference
+     - pytest items
+   * - ``dv/units/collar/test_collar.py``
+     - Seven collars of six geometries with a behavioural SRAM each
+     - Cycle model of the collar (``collar_model.py``)
+     - ``test_collar_unit``
+   * - ``dv/units/collar/test_tbus.py``
+     - Test bus of the test build
+     - Lane and fail latencies per distance
+     - ``test_tbus_unit``
+   * - ``dv/units/collar/test_round_trip.py``
+     - Test bus with the sixteen collars of the test build
+     - Latencies from the build table
+     - ``test_round_trip_unit``
+   * - ``dv/units/ra/test_ra.py``
+     - RA1 slices and RA2 on a table of 32 collars of its own
+     - ``hmb_model.ra.solve``, exhaustive search
+     - ``test_ra_bench[directed]``, ``test_ra_bench[maps]``,
+       ``test_ra_nrr``
+   * - ``dv/units/ram/test_ram.py``
+     - RAM wrappers, 13 single-port and 7 one-read one-write geometries
+     - Python array per wrapper
+     - ``test_ram[array]``, ``test_ram[macros]``
+   * - ``dv/units/seq/test_seq.py``
+     - ``hmb_seq`` with the fail log ``hmb_flog``
+     - Microcode expansion and loopback collar (``seq_model.py``)
+     - ``test_seq``, ``test_seq_zero_pause_chain``,
+       ``test_seq_ram_macros``
+
+The collar bench compares the SRAM port, the fail words, ``func_busy``,
+``func_rdata`` and ``chain_so`` of every collar with the model in every
+cycle. Its cases, and those of the two test bus benches, are listed below.
+
+.. list-table:: Collar and test bus bench tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_backgrounds``
+     - Every background and data value on every collar, with exact
+       latencies.
+   * - ``test_background_values``
+     - Written words against hand-computed patterns for two geometries.
+   * - ``test_read_latency``
+     - A failing read returns its fail word ``3 + read_lat`` cycles after
+       the OP.
+   * - ``test_stuck_faults``
+     - Stuck-at cells give fail words with the faulty IOs.
+   * - ``test_row_repair``
+     - Row spares take the accesses of their row and the higher index wins,
+       in test and functional mode.
+   * - ``test_column_repair``
+     - Spare IOs take the data and mask of their IO and replace it on
+       reads.
+   * - ``test_column_winner_fault``
+     - A stuck cell on the winning spare IO is reported on the repaired IO.
+   * - ``test_functional_blocking``
+     - ``func_busy`` covers ``repair_done`` low and the whole test, and
+       blocks functional requests.
+   * - ``test_chain_segment``
+     - The repair register shifts toward ``chain_so`` and returns its old
+       content.
+   * - ``test_end_after_fail``
+     - END follows the last read's fail word in the next cycle.
+   * - ``test_random_traffic``
+     - Random images, faults, sessions and functional traffic against the
+       model.
+   * - ``test_shared_geometry``
+     - Two collars of one geometry answer only their own ID and return it.
+   * - ``test_reset_mid_session``
+     - A 2-cycle reset in the middle of a session, with random images
+       loaded. ``func_busy`` is high and no request reaches the SRAM during
+       it, and a functional write in the first cycle after it reaches the
+       SRAM with no spare selected.
+   * - ``test_short_reset``
+     - One reset cycle, then sessions started at once on every lane arrive
+       intact, with no stray command or fail word.
+   * - ``test_latency_per_distance``
+     - Every collar gets its lane ``1 + d`` cycles later and returns fails
+       ``d + 3`` cycles later.
+   * - ``test_leaf_sharing``
+     - Collars of one leaf follow different lanes at once, back to back.
+   * - ``test_round_trip``
+     - The sixteen collars in two groups of eight on shuffled lanes. An OP
+       reaches the SRAM port ``3 + d`` cycles after the lane, and its fail
+       returns ``2d + read_lat + 7`` cycles after the lane.
+
+The RA bench feeds fail words into eight slots on its own table of
+workload (256 rows by 64 IOs), small, 144-bit, 16K-word, 1K-word and
+row-spare-free collars, with the file word before each run. For every run it
+requires one report and one release, no change to a spare that was valid
+before, and the status of the exhaustive search (PASS, REPAIRED or
+IRREPARABLE, PASS or FAIL in TEST mode). A REPAIRED memory must get new
+spares inside the memory that cover every cell with the minimum number, on
+the lowest free indexes, with must-repair lines first. A TEST run must write
+nothing. ``test_ra_bench[directed]`` runs the first ten cases below and
+``test_ra_bench[maps]`` the next three, and ``test_ra_nrr`` runs the last
+(``make nrr``).
+
+.. list-table:: RA bench tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``spare_column_count``
+     - A word with as many failing bits as spare IOs and one with one more,
+       with all, some and no row spares left, on the workload and 144-bit
+       memories, including every IO of a 144-bit word.
+   * - ``must_repair_over_stored_cells``
+     - A row or column turned must-repair by count or by word over cells
+       already stored, bits in a must-repair column not counted and words
+       in a must-repair row dropped.
+   * - ``last_fail_before_end``
+     - A fail on the last read just before END on eight memories, clean
+       memories back to back after them, and a fail with END in the next
+       cycle.
+   * - ``dr6_must_repair_drops_cells``
+     - One row and one column spare with cells (0,3), (1,3) and (5,7), a
+       bit line of five cells with seven scattered cells in both orders,
+       and the same with an eighth cell, which is irreparable.
+   * - ``dr7_full_store_then_promotion``
+     - 32 stored cells, then a fail that turns a stored row, a stored column
+       or nothing must-repair.
+   * - ``extra_entry_published``
+     - A word that inserts into the extra entries while the store holds 30
+       cells, with 31 cells in the map.
+   * - ``early_abort_and_halt``
+     - With ABORT_STOP, more pivots than spares left raise the halt, on
+       nine pivots, on two pivots with one row spare left and on three IOs
+       of a memory without row spares. Eight pivots on eight spares, and
+       nine pivots without ABORT_STOP, raise no halt.
+   * - ``reset_mid_run``
+     - A reset with every slot busy, then 40 random memories from the first
+       cycle after it with file read stalls and a read latency of 5.
+   * - ``run_modes``
+     - TEST reports PASS or FAIL and writes nothing. RETEST and REPAIR with
+       spares already in the word add new spares beside them.
+   * - ``column_mux_positions_merge``
+     - Fails on one IO of a row at several column-mux positions count as
+       one cell, and rows split over positions, on the 1K-word and 16K-word
+       memories.
+   * - ``random_maps``
+     - 1,500 random clustered maps (``HMB_RA_MAPS``) in every mode with
+       random file words and stalls, against the exhaustive search.
+   * - ``dense_maps``
+     - 750 maps of many fails on a few rows and IOs, back to back, with
+       stalls, to stress RA1 forwarding.
+   * - ``report_latency``
+     - 16 memories whose repair needs 7 or 8 spares and no single cell, and
+       a 1K-word memory with early fails only and with a fail on the last
+       read. The report must come at most 1,024 cycles after the last fail
+       on the 16 memories, and after END on the 1K-word memory.
+   * - ``normalized_repair_rate_run``
+     - 20,000 workload maps (``HMB_NRR_MAPS``). The normalized repair rate
+       over the maps that the exhaustive search repairs must be at least
+       99.9%, and ``build/ra/nrr.txt`` holds the summary.
+
+The RAM bench writes every word of every wrapper once in a shuffled order,
+then drives random reads and writes with random enables, for at least 4,000
+cycles in all. Every read is compared with the wrapper's array, and every
+wrapper must have at least 200 reads checked. A read
+of a one-read one-write wrapper at the address written on the same edge must
+return the old word. ``test_ram[array]`` runs the behavioural arrays and
+``test_ram[macros]`` the build with ``HMB_RAM_MACROS``, which maps every
+geometry of 2,048 bits or more onto the platform macro models.
+
+The sequencer bench expands the microcode in Python into the lane word of
+every cycle from SELECT to END, and a loopback collar returns fails for
+chosen reads after a delay drawn from a range set by each test. Its cases are listed below.
+``test_seq`` runs every case but ``test_zero_pause_chain``, which is
+``test_seq_zero_pause_chain``, and ``test_seq_ram_macros`` runs the same
+cases as ``test_seq`` with the tag history and the fail log in register file
+macros.
+
+.. list-table:: Sequencer bench tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``test_store_readback``
+     - Store words read back as written, reserved control bits as zero.
+   * - ``test_store_masked_write``
+     - A write with some byte strobes low keeps those bytes of the stored
+       word, and the readback follows the address one cycle later.
+   * - ``test_march_table``
+     - Every algorithm of the march table, exact sequence and cycle count.
+   * - ``test_orders_and_backgrounds``
+     - Both orders and directions, every background, reversals with no gap.
+   * - ``test_single_word``
+     - Single-word and single-row memories with one-operation elements.
+   * - ``test_loops_and_pauses``
+     - Loops with one counter, ``loop_to`` clamping, pauses of exact length.
+   * - ``test_zero_pause_and_no_last``
+     - A zero-length pause issues nothing, and a program without ``last``
+       stops at element 15.
+   * - ``test_zero_pause_single_word``
+     - Zero-length pauses between one-cycle elements cost no cycle.
+   * - ``test_zero_pause_loop``
+     - A zero-length pause that loops, between one-cycle elements.
+   * - ``test_back_to_back``
+     - Several memories per slot in turn, all slots at once, staggered
+       starts.
+   * - ``test_fail_attribution``
+     - Dense fails at varied delays keep their history entry.
+   * - ``test_tag_errors``
+     - Unknown tags, a wrong collar and stale fails are dropped and flagged.
+   * - ``test_abort``
+     - Abort in mid-element ends every active lane once, and the fails are
+       still attributed.
+   * - ``test_halt``
+     - A halt ends one slot while the others run to completion.
+   * - ``test_full_depth``
+     - 16K-word memories in both orders, with the counters over their full
+       range.
+   * - ``test_random_programs``
+     - Random programs on random geometries against the expansion.
+   * - ``test_table_ready``
+     - A start in the first cycle with ``uc_ready`` high runs the new
+       program.
+   * - ``test_stop_resume_points``
+     - Stops at an element boundary, a direction reversal, inside a loop and
+       in a pause resume with the exact sequence, tags and attribution.
+   * - ``test_stop_every_item``
+     - A stop before every issue cycle of a short program with loops, pauses
+       and one-cycle elements, END included.
+   * - ``test_stop_end``
+     - Abort and halt of a stopped or draining slot send END. A stop after
+       END is ignored, and a stop in the first operation cycle holds before
+       it.
+   * - ``test_stop_other_slots``
+     - A stopped slot 0 leaves the other slots running, and back-to-back
+       memories on slot 0 each restart the stop.
+   * - ``test_zero_pause_chain``
+     - ``uc_program_ok`` is low exactly for programs in which a looping
+       zero-length pause reaches another one, and the allowed programs
+       around that rule run without a gap between one-cycle elements.
+   * - ``test_ready_next``
+     - ``uc_ready_next`` rises exactly one cycle ahead of ``uc_ready`` after
+       every store write, and ``uc_program_ok`` is final when it rises.
+   * - ``test_flog_stop_resume``
+     - The log stops slot 0 on the STOP_N-th fail, holds every fail of the
+       drain, reads back in arrival order and restarts at every resume.
+   * - ``test_flog_limits``
+     - STOP_N above 96 stops at the 96th fail, STOP_N 0 never stops and a
+       full log counts drops. The log keeps the fails of every memory of a
+       run, and the stop count restarts with each memory.
+
+4.17 Model tests
+----------------
+
+``dv/model/test_model.py`` checks ``hmb_model`` itself without a simulator,
+against hand-computed values, an independent search or ``zlib``. ``make
+test-model`` runs it. Its tests are grouped below.
+
+.. list-table:: Model tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Group
+     - Checks
+   * - Microcode
+     - Known UC_OPS and UC_CTRL words of four elements, encode and decode of
+       500 random elements, parsing with spacing and modifiers, a program
+       that stops at ``last``, and the image files of ``dv/tests/cases``
+       equal to the algorithm table.
+   * - March expansion
+     - OP counts of every algorithm on six collars with one OP per cycle,
+       row-fast and column-fast order in both directions, every operation
+       of an address before the next address, scrambling as a permutation
+       of the addresses on all 16 collars, a row twist by hand, the four
+       backgrounds by hand, pause gaps, loops and a ``loop_to`` above its
+       element.
+   * - Faulty memory
+     - Every algorithm passes on a fault-free memory. Stuck-at, transition,
+       coupling and decoder faults fail the reads worked out by hand under
+       March C. Row and column repair, the higher spare index winning, a
+       faulty spare row at its column-mux position and a spare IO inside a
+       spare row.
+   * - Repair analysis
+     - Textbook maps with known solutions, the cover check, and 400 random
+       maps on which the search and a search over all subsets agree.
+   * - Repair rounds
+     - PASS and a one-round repair, a must-repair row whose first spare
+       rows are faulty up to the round limit and beyond it, and rounds that
+       start from valid spares in the word.
+   * - Workload
+     - Repair rate and normalized repair rate, the Polya-Eggenberger
+       distribution's sum, mean and zero term, and 300 fault maps that are
+       reproducible, inside 256 rows by 64 IOs and near the expected mean.
+   * - Fuse records
+     - Known record words and 64 records against an encoder written from
+       the bit string. A set zero bit, a wrong 0-bit count or a missing
+       marker makes a record bad, all zero is blank. A record cut after any
+       number of its pulses is bad, and one with one, two or three 1 bits
+       missing is bad.
+   * - RRF_CMD limits
+     - Words at and inside the row and IO limits are taken with their flags,
+       and words with a valid spare beyond them are refused and leave the
+       word unchanged.
+   * - Chains
+     - The chain CRC equals ``zlib.crc32``, an unbroken load leaves every
+       image in place and returns the old content and header, and a link
+       held at the opposite of one bit fails the check while that bit must
+       still leave the tail and leaves a wrong image once it is new content.
+
+4.18 Command acceptance edges
+-----------------------------
+
+``test_busy_edges.py`` checks the acceptance and refusal of commands of
+interface 5.1 where two writes meet, where a command waits for the
+microcode tables, during the power-on sequence, at the end of a run and at
+the edges of a DIAG stop, and for the CMD values that name no command. It
+uses the ``busy`` and ``irq`` monitor of ``test_status_timing.py``. A TAP
+write is placed against an APB write by starting the APB setup phase a given
+number of ``clk`` cycles after the TAP scan enters Exit1-DR, one cycle apart
+per run. The cycle ``T`` in which the TAP write completes is taken from the
+rise of ``busy`` for the TAP write alone.
+
+A CMD write gets a wait state, and so cannot complete, in the cycle after
+the previous CMD write completes (interface 4.1). An APB CMD write whose
+access phase starts in ``T`` must therefore complete in ``T + 2``, and every
+other one in the cycle after its access phase starts. Both TAP cases check this for every placement. The refusal of
+a command judged against the one cycle of BUSY of an ABORT while idle
+therefore cannot be produced with one write on each port, and its check
+runs only if a TEST completes in ``T + 1``.
+
+The DIAG cases take ``f`` as the first cycle in which a STATUS read
+completing in it returns STOPPED set, found by polling STATUS in three runs
+shifted by one cycle. A RESUME completing in ``f`` is judged with STOPPED
+set in every cycle from its take on. Interface 5.1 does not say in which
+cycle RESUME is judged against STOPPED, only that it is passed on to the
+scheduler, which it reaches in the cycle after its write completes. A RESUME
+completing in ``f - 3`` therefore meets STOPPED clear from its take to that
+cycle, while ``f - 2`` and ``f - 1`` depend on the reading.
+
+A command held for the microcode tables has ``busy`` set while it is held,
+so for a held TEST that the microcode rule refuses, the hold end ``h`` is
+taken as the last cycle of its ``busy``. A CMD write that follows the held
+command waits through ``h + 1`` and so completes in ``max(t0 + 3, h + 2)``,
+where ``t0 + 3`` is the earliest completion of a second APB write.
+
+The cases are listed below.
+
+.. list-table:: Command acceptance edge tests
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Checks
+   * - ``tap_abort_beside_apb_test``
+     - ABORT over the TAP and TEST over APB from ``T - 5`` to ``T + 5``. A
+       TEST completing in ``T`` or earlier runs first and the ABORT ends it
+       (NOT_TESTED, no ERROR.CMD), and a later TEST runs whole after the
+       one-cycle ``busy`` of the ABORT, with ``irq`` low until the TEST
+       ends. Each APB write completes in the cycle the CMD wait gives.
+   * - ``tap_load_beside_apb_test``
+     - LOAD over the TAP and TEST over APB in adjacent cycles and in one
+       shared take cycle. The first to complete runs, with ``busy`` rising
+       in its write cycle, and the other sets ERROR.CMD. Each APB write
+       completes in the cycle the CMD wait gives.
+   * - ``microcode_and_command_across_ports``
+     - A UC_CTRL write over one port and TEST over the other, 24 placements
+       each way. Either the microcode write is refused and the old march
+       runs, or it is taken and the new march runs, and the outcome switches
+       once.
+   * - ``second_command_while_held``
+     - LOAD, opcode 9, RESUME, ABORT or an idle-only BUDGET write right after
+       a TEST held behind a microcode write. The TEST is held for at most
+       four cycles after ``t0`` and the second CMD write also waits in the
+       cycle after the hold, so it completes by ``t0 + 6``. ``busy`` and
+       ``irq`` follow the TEST.
+   * - ``microcode_rule_at_the_write``
+     - TEST against a program that breaks the looping-pause rule: ``busy``
+       stays low and ERROR.CMD is set two cycles after ``t0``. A last
+       microcode write that makes the program valid lets the held TEST run.
+       One that makes it invalid gives ``busy`` from ``t0`` to ``h``, with
+       ``t0 < h <= t0 + 4``, ERROR.CMD clear in ERROR reads taken up to
+       ``h + 1`` and set from ``h + 2``, the cycle after ``busy`` falls, no OP and no IRQ.DONE, and a second TEST
+       completes in ``max(t0 + 3, h + 2)``.
+   * - ``power_on_abort_resume``
+     - ABORT and RESUME in the clear pass, in the chain load, in the load end
+       and in load end + 1. The sequence keeps its length, clears the repair
+       register file and loads zero images. Each RESUME sets ERROR.CMD, each
+       ABORT leaves it clear, and IRQ.DONE stays clear.
+   * - ``idle_commands_change_nothing``
+     - ABORT, RESUME and opcode 9 while idle after a DIAG leave the status,
+       IRQ.DONE, counters, RUN_CYCLES, fail log and repair registers
+       unchanged, with ``irq`` low, and a TEST written right after each runs.
+   * - ``abort_at_the_end``
+     - ABORT completing in ``end - 1``, ``end`` and ``end + 1`` of a TEST,
+       never refused, with the result kept where the TEST has ended. In
+       ``end`` it holds ``busy`` one cycle longer, so ``busy`` falls in
+       ``end + 1``, while ``irq`` keeps its place after the run and rises in
+       ``end + 1``. In ``end + 1`` it is ignored, with ``busy`` high in that
+       cycle alone.
+   * - ``abort_stop_per_memory``
+     - CTRL.ABORT_STOP changed at ``t0 + 1500`` in a REPAIR of collars 5 and
+       6, between their early aborts. Each memory follows the value in force
+       when its own early abort is detected.
+   * - ``unknown_opcodes``
+     - Opcodes 10 to 15 while idle hold ``busy`` in ``t0`` alone, set
+       ERROR.CMD by the read taken in ``t0 + 2`` and leave ``irq`` low.
+       Written 20 cycles into a TEST, each sets ERROR.CMD by the read taken
+       two cycles after it and leaves the march, its end and ``irq`` as in an
+       undisturbed TEST.
+   * - ``resume_at_the_stop_edges``
+     - DIAG of collar 0 with one SA1 cell and STOP_N 1. RESUME completing in
+       ``f`` is taken and one completing in ``f - 3`` is refused with
+       ERROR.CMD, the slot staying stopped. A second RESUME completing in the
+       cycle after the first STATUS read with STOPPED clear is refused.
+       Opcodes 10 to 15 at the stop set ERROR.CMD and leave the slot
+       stopped. Every run is resumed to its end and its stops, logs and OPs
+       are checked against the model.
+   * - ``resume_two_before_stopped``, ``resume_one_before_stopped``
+     - The same DIAG with RESUME completing in ``f - 2`` or ``f - 1``, in
+       which the stop is already in force. It is taken, the run goes on from
+       the stop point, ERROR.CMD stays clear, and the run is then checked to
+       its end as above.
 
 5. Invariants
 =============
@@ -1250,8 +1920,16 @@ earlier draw (``--since``) added M40 to M45 on the fuse record check and the
 RRF_CMD refusal, M46 on the TAP acknowledge, M47 to M50 on the RAM wrappers'
 macro mapping, M56 to M63 on the unit lines changed after that, M64 to M67 on
 the rewritten walker step tables of the sequencer, and M68 to M71 on the
-collar and the chain streamer after their area changes. The table holds 66
-rows.
+collar and the chain streamer after their area changes. M72 to M81 and M83
+to M87 were drawn on the lines that the previous release changed in the
+address generator, the scheduler's pick stage, RA1, RA2, the sequencer, the
+register file and the test bus, and M88 to M92 on the lines that this release
+changed in the RA1 halt, the scheduler's status, the controller's BUSY join
+and the register file. M24 left when the microcode store was rewritten and
+came back as M82. M30 left because the RA2 area change removed its line, and
+no row restores it. The top-level controller has no unit file list, so its
+files are candidates only when ``--only`` names them, which leaves a draw
+without ``--only`` as it was. The table holds 85 rows.
 
 The catching test of a row is the smallest test known to kill it, on a unit
 bench where the unit has one, because a unit bench builds in a fraction of
@@ -1266,10 +1944,17 @@ an ``if`` condition or a port connection is placed behind a runtime selector
 (``dv/mutants/switch.py``). The mutated line picks the new or the old text
 with a ternary on ``hmb_mutant``, which is set at time 0 from the plusarg
 ``+HMB_MUTANT=<n>``, where n is the number of the row id and 0 selects no
-row. Each test model is therefore built once for the whole table. A row on a
+row. Each test model is therefore built once for the whole table. A
+statement that spans several lines is switched as a whole and written on its
+first line, and its other lines are left empty, so that the line numbers
+hold. A statement runs on where a line ends in an operator or leaves a
+bracket open, or where the next line starts with an operator. A row on a
 generate condition, a parameter value, a declaration or a function that a
 parameter calls cannot be switched. It is applied as text to a copy of its
-own (section 8.3). ``make mutants-text`` runs every row that way.
+own (section 8.3), on the unswitched text of its statement, because a row
+that shares a statement with a switched row would otherwise land on an
+empty line or on the joined one. ``make mutants-text`` runs every row that way. A row applied as
+text to a line that does not hold its old text ends the run with an error.
 
 Every row test first runs on the mutated copy with selector 0. A test that
 fails there kills nothing, and its rows are not run. Once a test has passed,
@@ -1298,10 +1983,11 @@ wrapper in ``dv/mutants/`` from ``gold/`` (the unmutated copy) and ``gate/``
 a script once all row tests have ended, each proof in one job slot with one
 eqy process (3,600 s limit), because a row test that waits for a slot counts
 against its own limit. ``make mutants-proofs`` runs the proofs of M04, M17,
-M18, M19, M36, M47, M51 and M53 alone against the checkout. A survivor
-without a proof is waived only if ``dv/mutants/waivers.csv`` lists it. The
-run prints a line for every row and the counts, and it fails when a row has
-no verdict or survives without a proof or a waiver.
+M18, M19, M36, M47, M51, M53, M71, M78, M86 and M88 alone against the
+checkout. A survivor without a proof is waived only if
+``dv/mutants/waivers.csv`` lists it. The run prints a line for every row and
+the counts, and it fails when a row has no verdict or survives without a
+proof or a waiver.
 
 The verdicts are listed below.
 
@@ -1472,23 +2158,27 @@ At its end ``.ci/run`` prints the exit status and time of every target, its
 wall time, the CPUs it saw and the CPU time of every process it waited for.
 Every target is stopped after 90 minutes.
 
-A clean-clone run of this release with an empty HOME took 933 s on 8 CPUs,
-with 5,924 s of CPU time (lint 157 s, elab 273 s, formal 58 s, test 880 s,
-coverage 34 s after test, mutants 747 s), on a machine that also ran the
-full build's synthesis timing step and a soak run at a lower priority. A
+A clean-clone run of this release with an empty HOME took 1,789 s on an
+8-CPU machine with nothing else running, with 12,749 s of CPU time (lint
+244 s, elab 519 s, formal 92 s, test 1,672 s, coverage 78 s after test,
+mutants 1,347 s), and passed all 321 checks. On two CPUs of the same machine
+that CPU time means at least 6,375 s, which is over the 90 minutes, and the
+two-CPU run was not made on this release's tree. A clean-clone run of the
+release before this one took 933 s on 8 CPUs with 5,924 s of CPU time, on a
+machine that also ran other builds, so this release's tests and mutant rows
+do not account for the whole difference. A
 clean-clone run with an empty HOME on two CPUs (``taskset -c 0,1``,
 ``HMB_JOBS=2``, ``nice -n 10``) took 3,636 s with 6,212 s of CPU time (lint
 610 s, elab 628 s and formal 45 s in series, test 3,572 s, coverage 30 s,
-mutants 3,227 s) and passed all 275 checks of its tree, on the same machine
-shared with other builds at a load average of 11 to 22. That tree had the
-changes of section 9.4 but not yet the pause and small-memory tests, the
-random regression's new stimulus or mutant rows M72 to M87, and this
-release's whole tree has not been run on two CPUs. The previous release's
-clean-clone run on two CPUs (``taskset -c 0,1``) took 4,659 s with 9,189 s
-of CPU time (lint 538 s, elab 697 s and formal 53 s in series, test
-4,598 s, coverage 41 s, mutants 3,491 s).
+mutants 3,227 s) and passed all 275 checks of its tree, on a machine shared
+with other builds at a load average of 11 to 22. That tree had the changes
+of section 9.4 but not yet the pause, small-memory, status timing and
+command edge tests, the random regression's new stimulus or mutant rows M72
+to M92. An older release's clean-clone run on two CPUs (``taskset -c
+0,1``) took 4,659 s with 9,189 s of CPU time (lint 538 s, elab 697 s and
+formal 53 s in series, test 4,598 s, coverage 41 s, mutants 3,491 s).
 
-The flow of the previous release, whose mutant target built a model for
+The flow of an older release, whose mutant target built a model for
 each row with a kill on record and ran only those rows, took 2,581 s on 8
 CPUs with 15,177 s of CPU time.
 
@@ -1587,11 +2277,7 @@ specialization of every model (``build/coverage/versions.txt``). The
 versions are counted from the ``coverage.dat`` records, and their union must
 equal the merged figure, or the target fails.
 
-In the ``.ci/run`` of this release on a clean clone, ``make coverage`` ran
-54 tests on four builds and measured 99.5% of lines (2,783 of 2,797) and
-98.3% of branch arms (1,587 of 1,615), with 255 lines excluded. Every cover
-point of section 6 was sampled, and the points with bins left unhit are
-listed in the README's known issues.
+The measured figures are given in section 10.4.
 
 10.2 Exclusions
 ---------------
@@ -1632,7 +2318,7 @@ as well.
 ------------
 
 The figures below were measured with the coverage models and report of
-``make coverage`` over all 53 runs of the four builds, with every run
+``make coverage`` over the runs of the four builds, with every run
 passing.
 
 .. list-table:: Coverage by unit (make coverage)

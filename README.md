@@ -8,6 +8,21 @@ while the march runs, searches the remaining faults exhaustively in a shared
 RA2 solver, keeps the repair in a repair register file and shifts it into the
 collars over four serial chains with a CRC check.
 
+This tree is the candidate for release 1.0, and its ID register already
+reads 0x484D4210 and its TAP IDCODE 0x1484D001 (interface specification 4.2
+and 16.1). It holds the RTL of every feature listed below, the interface
+specification and design notes in `doc/`, the register header
+`sw/hmb_regs.h`, the testbench with its reference model, and the synthesis
+and layout scripts. Lint, elaboration, the formal proofs, the regression
+with coverage and the mutant table, the synthesis of both builds, the
+gate-level test, `make test-load` and `make soak` ran on its RTL, and every
+unit of the pnr build was laid out on it or on a tree that gives the same
+netlist for that unit (Place and Route below). It is not yet called release
+1.0, because CI has not been shown to end within 90 minutes on two CPUs
+(known issues).
+Every figure below names the make target that measured it, and a figure
+taken on an earlier tree says so.
+
 ```
      APB4        JTAG (tck)                            per SRAM
        |            |                           +------------------+
@@ -108,7 +123,7 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make lint` | Verilator `-Wall` and slang on every build, the checkers and the layout wrappers, Verible format check |
 | `make elab` | Yosys elaboration of every build, fails on any latch, loop, undriven or multiply driven net, and on any x constant that reaches a cell in the pnr build |
 | `make elab-x` | the x constant check on every build, with and without the macros, outside CI |
-| `make test` | every unit bench and top-level test (`python -m pytest dv`) |
+| `make test` | every unit bench and top-level test (`python -m pytest dv/tests dv/model dv/units`) |
 | `make nrr` | the 20,000-map normalized repair rate run |
 | `make soak` | the random regression on `SOAK_SEEDS` further seeds (32 by default), outside CI |
 | `make test-random`, `make test-stress` | the random regression's CI seeds, the full-rate fail stress tests |
@@ -120,6 +135,8 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make coverage` | merge and report of the line, branch and cover point data that `make test` writes (run `make test` first) |
 | `make synth` | OpenROAD flow synthesis of the pnr and full builds, one module per unit, with pre-placement timing at the slow corner |
 | `make pnr` | unit-by-unit layout of the pnr build (`make pnr PNR_UNIT=<unit>` for one unit), reported by `syn/pnr_report.py` |
+| `make pnr-netlists PNR_UNIT="<units>"` | the synthesis step of `make pnr` for each unit, with a checksum of its netlist, to show that a layout of one tree stands for another |
+| `make pnr-ra1-same` | the netlists of the two RA1 slices compared and proved equivalent by eqy |
 | `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=<build>` | synthesis and pre-placement timing of one layout unit with a chosen build, used for the full build |
 | `make gls` | the synthesized pnr netlist in Icarus from X, with the X check of the control outputs and one top-level test (`make gls-rtl` runs the same test on the RTL, `make gls-generic` on a flat netlist of Yosys gates) |
 | `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants` from a clean clone |
@@ -130,55 +147,57 @@ The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The `make test` figures come from
 the clean-clone `.ci/run` of the verification results below, with the RTL of
 this release. The `make test-load` figures come from its run on the RTL of
-this release (5 passed in 370 s with two jobs, model build included, on a
-shared machine).
+this release (5 passed in 971 s with two jobs, model build included, on a
+machine shared with synthesis and tests).
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 1 to 16K words) | at most 16 cycles | One memory: 8 to 15 over the 16 collars, 15 worst (collar 11, distance 6, read latency 3, ENABLE written last), 14 on the 16K-word collar, 11 on the one-word collar. Eight memories started by one REPAIR: 6 + d, 12 worst. Eight memories at distance 3 to 6 with ENABLE written right before CMD: 9 + d, 15 worst. All 21 pairs of the sweep build: 8 to 15, 15 worst (distance 6, read latency 2, ENABLE written last) | `make test` (`test_top[march_c_every_collar]`, `[march_c_full_depth]`, `test_stress[every_read_fails]`, `[worst_pairs_enable_last]`), `make test-load` (`test_pairs[march_c_pairs]`) |
 | RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 191 cycles worst, 15 memories at the top level; 26 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
-| Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, also with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse[fuse_power_on_load]`) |
+| Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, also with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse_power_on_load`) |
 | Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,394 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
 | First FUSE_PROG pulse after the CMD write, 256 collars | at most NC + 11 cycles (interface specification 12.4), 267 here | 155 cycles for the spare of collar 0x93 on each of the 15 cuts | `make test-load` (`test_fuse_cut`) |
 
 ## Verification Results
 
-The checks below ran in one `.ci/run` on a clean clone with an empty HOME
-on an 8-core machine, which also ran the full build's synthesis timing step
-and a soak run at a lower priority.
+The checks below ran in one `.ci/run` on a clean clone of this release with
+an empty HOME, on an 8-core machine with nothing else running.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 157 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 273 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 58 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests and model tests | 280 pass, no known failure, 880 s | `make test` |
-| Line and branch coverage from the regression's own models | 99.1% of lines, 98.3% of branch arms merged per source line, 74 lines excluded with their reasons; every cover point bin hit | `make coverage` |
-| Mutants, the whole table | 80 rows: 68 killed, 11 proved equivalent by eqy, 1 waived, none open, 747 s | `make mutants` |
-| CI wall time, all six targets in parallel | 933 s (CPU time 5,924 s), 287 passed | `bash .ci/run` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 244 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 519 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 92 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 314 pass, no known failure, 1,672 s | `make test` |
+| Line and branch coverage from the regression's own models | 99.1% of lines (3,031 of 3,057), 98.2% of branch arms (1,643 of 1,673) merged per source line, 42 lines excluded with their reasons; every cover point bin hit | `make coverage` |
+| Mutants, the whole table | 85 rows: 72 killed, 12 proved equivalent by eqy, 1 waived, none open, 1,347 s | `make mutants` |
+| CI wall time, all six targets in parallel | 1,789 s (CPU time 12,749 s), 321 passed | `bash .ci/run` |
 
-A clean-clone run on two CPUs (`taskset -c 0,1`, `HMB_JOBS=2`) took 3,636 s
-with 6,212 s of CPU time and passed all 275 checks of its tree, on the tree
-before the pause and small-memory tests, the random regression's new
-stimulus and mutant rows M72 to M87 were added. The run above used 5,924 s
-of CPU time for the whole of this release, so its two-CPU time is expected
-to stay well within 90 minutes, but it was not measured on this release's
-tree (`doc/verification.rst`, section 9.3).
+The run used 12,749 s of CPU time, so on two CPUs of the same machine it
+would take at least 6,375 s, over the 90 minutes that CI may take on two
+CPUs. The two-CPU run was not made on this release's tree (known issues).
+The last two-CPU run, on an earlier tree with fewer tests and mutant rows,
+took 3,636 s with 6,212 s of CPU time
+(`doc/verification.rst`, section 9.3).
 
-The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 80
+The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 85
 rows, each run by `make mutants` from one mutated copy in which every row sits
 behind a runtime selector, so that each test model is built once. In the CI
-run above it killed 68 rows, proved 11 equivalent with eqy and left M35 as the
-only waived row, with no row open or without a verdict. Rows M72 to M87 were
-drawn on the lines that this release changed in the address generator, the
-scheduler's pick stage, RA1, RA2, the sequencer, the register file and the
-test bus, and M30 left the table because this release's RA2 cut removed its
-line.
+run above it killed 72 rows, proved 12 equivalent with eqy and left M35 as the
+only waived row, with no row open or without a verdict. Rows M88 to M92 were
+drawn on the lines that this release changed in the RA1 halt, the
+scheduler's status, the controller's BUSY join and the register file.
 
-`make -j2 soak` ran the random regression on seeds 101 to 132 on this
-release's RTL and tests, two seeds at a time beside other runs: all 32
-passed, 36 to 206 s each, in about 23 minutes. The regression now adds
+`make -j8 soak` ran the random regression on seeds 101 to 132 on the RTL
+and tests of this tree, eight seeds at a time with nothing else running:
+all 32 passed, 76 to 366 s each, in 14 minutes with the model build. A
+first run on the same RTL failed seeds 105, 113, 116 and 129 in the
+testbench. Its DIAG runner took STOPPED, read in the cycles after an ABORT
+that met a stop, as a new stop, and read the fail log, which the register
+file rightly refused (interface specification 15.3), or resumed a command
+that had ended. The runner now treats such an ABORT as an ABORT at the stop
+and checks it as one. The regression adds
 functional-port traffic beside every command, TAP traffic for microcode,
 counter reads, repair register file writes and DIAG with its RESUMEs, APB
 and TAP writes to one register at once, `trst_n` and `rst_n` with a TAP
@@ -197,64 +216,47 @@ timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
 pnr half of `make synth`) on the RTL of this release, on a machine shared
-with layout runs and tests.
+with the full build's synthesis, layout runs and tests.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 143,778 |
+| Cells | 144,103 |
 | Flops | 19,617 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 21,437 um2 |
+| Area | 21,492 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 1,605 s at 0.87 GB, timing 95 s at 0.94 GB, units 41 s at 1.32 GB |
+| Run time, peak memory | netlist 1,933 s at 0.83 GB, timing 43 s at 0.94 GB, units 24 s at 1.32 GB |
 
-The previous release audited RA1 and RA2 for area (`doc/physical.rst`, sections 4.4
-and 4.5), sized the fail return of the test bus to the memory widths of its
-collars (section 4.8), registered the microcode store readback in the
-sequencer (section 3.5), and left out the buffers that the flow put on every
-constant output bit of the whole design (section 4.7). In RA1 the pair bits
-take an OR over the ports instead of a priority multiplexer, and the publish
-stage takes its holes from the insert targets. RA2's evaluators keep only
-their best ordering, which the emitter replays, and its state copy keeps the
-row and IO bits of the widest memory of the build. The cells, flops and area
-of each unit before (the RTL before that audit) and after (this release's
-RTL) are given below, both from `make synth-pnr`. The top level holds the OR
-gate of the `busy` port, between the scheduler and the register file, and
-two tie cells. The units whose RTL this release left unchanged differ by up
-to 4% from the previous release's run of the same RTL.
+The units of the same netlist are listed below with their worst register
+path. The top level holds the OR gate of the `busy` port, between the
+scheduler and the register file, and two tie cells. The area work on RA1,
+RA2, the test bus, the sequencer readback and the constant output buffers is
+described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 
-| Unit | Cells before | Cells after | Flops before | Flops after | Area before (um2) | Area after (um2) | Worst register path slack after |
-|---|---|---|---|---|---|---|---|
-| collars | 20,909 | 17,981 | 2,201 | 2,201 | 2,625 | 2,414 | +1,440 ps |
-| test bus | 5,467 | 4,928 | 2,900 | 2,858 | 1,324 | 1,270 | +1,594 ps |
-| scheduler | 6,539 | 5,409 | 958 | 961 | 852 | 774 | +937 ps |
-| sequencer, generators | 25,931 | 25,691 | 2,718 | 2,741 | 3,631 | 3,612 | +1,112 ps |
-| RA1 slice 0 | 28,770 | 24,272 | 2,888 | 2,801 | 3,769 | 3,356 | +863 ps |
-| RA1 slice 1 | 29,221 | 24,807 | 2,888 | 2,801 | 3,802 | 3,404 | +818 ps |
-| RA2 | 29,775 | 21,836 | 3,251 | 1,863 | 4,122 | 2,840 | +1,079 ps |
-| repair register file | 1,624 | 1,080 | 255 | 255 | 470 | 427 | +1,020 ps |
-| distribution | 7,111 | 6,933 | 1,316 | 1,316 | 1,007 | 996 | +1,004 ps |
-| access | 4,531 | 4,171 | 571 | 617 | 583 | 570 | +963 ps |
-| fuse | 6,122 | 6,167 | 1,153 | 1,153 | 882 | 889 | +1,042 ps |
-| fail log | 500 | 500 | 50 | 50 | 886 | 886 | +1,365 ps |
-| top level | 451 | 3 | 0 | 0 | 33 | 0.3 | |
-| sum | 166,951 | 143,778 | 21,149 | 19,617 | 23,986 | 21,437 | |
-
-The constant output buffers alone took 6,244 cells, measured by
-`make synth-pnr` on the previous release's RTL with and without them
-(166,951 and 160,707 cells). They are spread over the units that drive
-constant bits, and the layout units keep them. Each RA1 slice lost 87 flops
-because the fail lane bits above the widest memory of the pnr build are now
-constant.
+| Unit | Cells | Flops | Area (um2) | Worst register path slack |
+|---|---|---|---|---|
+| collars | 17,981 | 2,201 | 2,414 | +1,440 ps |
+| test bus | 4,928 | 2,858 | 1,270 | +1,594 ps |
+| scheduler | 5,438 | 961 | 774 | +962 ps |
+| sequencer, generators | 25,611 | 2,741 | 3,618 | +1,143 ps |
+| RA1 slice 0 | 24,272 | 2,801 | 3,356 | +863 ps |
+| RA1 slice 1 | 24,807 | 2,801 | 3,404 | +818 ps |
+| RA2 | 22,119 | 1,863 | 2,886 | +1,128 ps |
+| repair register file | 1,080 | 255 | 427 | +1,081 ps |
+| distribution | 6,933 | 1,316 | 996 | +1,038 ps |
+| access | 4,421 | 617 | 588 | +981 ps |
+| fuse | 6,010 | 1,153 | 873 | +1,073 ps |
+| fail log | 500 | 50 | 886 | +1,382 ps |
+| top level | 3 | 0 | 0.3 | |
+| sum | 144,103 | 19,617 | 21,492 | |
 
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
 (256 collars, 8 slots) whole on the RTL of this release and timed it whole,
-with no other layout run beside it but with the CI run and other builds on
-the same machine. The timing step finished for the first time. Before
+beside the pnr build's synthesis, two unit layouts and tests. Before
 placement the clocks are ideal, so `syn/timing.tcl` replaces the SDC's input
 delays with the same setup check as a maximum delay from each port, because
 OpenSTA's search grew with the square of the count of ports that carry an
@@ -262,14 +264,14 @@ input delay (`doc/physical.rst`, section 4.6).
 
 | Figure | full build (256 collars, 8 slots) |
 |---|---|
-| Cells | 1,354,411 |
-| Flops | 229,670 |
+| Cells | 1,354,204 |
+| Flops | 229,674 |
 | Macros | 15 |
 | Collar modules | 22, one for each memory geometry of the 256 collars |
-| Area | 206,307 um2 |
+| Area | 206,185 um2 |
 | Worst setup slack | +340.2 ps, no failing endpoint |
 | Worst paths | the functional write data of a collar to its SRAM port, 10 cells deep |
-| Run time, peak memory | netlist 5,327 s at 4.07 GB, timing 577 s at 7.92 GB, units 102 s at 8.07 GB |
+| Run time, peak memory | netlist 6,176 s at 4.07 GB, timing 512 s at 7.93 GB, units 143 s at 8.08 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The worst register paths of the RA1 slices, RA2, the repair register
@@ -279,75 +281,85 @@ the scheduler, at its slot weight or pick registers.
 | Unit | Cells | Flops | Area (um2) | Worst register path slack |
 |---|---|---|---|---|
 | collars | 620,054 | 53,095 | 77,982 | +1,296 ps |
-| test bus | 316,849 | 130,910 | 69,362 | +1,390 ps |
-| scheduler | 71,604 | 6,163 | 8,534 | +603 ps |
-| sequencer, generators | 59,051 | 6,865 | 9,241 | +1,055 ps |
-| RA1 slices 0 to 7, each | 28,452 to 28,927 | 3,149 | 3,869 to 3,910 | +514 to +628 ps |
-| RA2 | 27,686 | 2,180 | 3,631 | +520 ps |
-| repair register file | 8,180 | 1,703 | 2,663 | +809 ps |
-| distribution | 7,942 | 1,490 | 1,135 | +766 ps |
-| access | 7,196 | 864 | 915 | +668 ps |
-| fuse | 6,059 | 1,155 | 878 | +1,002 ps |
-| fail log | 505 | 53 | 887 | +1,376 ps |
-| top level | 2 | 0 | 0.1 | |
+| test bus | 316,867 | 130,910 | 69,359 | +1,408 ps |
+| scheduler | 71,229 | 6,166 | 8,514 | +592 ps |
+| sequencer, generators | 58,822 | 6,865 | 9,212 | +987 ps |
+| RA1 slices 0 to 7, each | 28,409 to 29,069 | 3,149 | 3,862 to 3,908 | +412 to +466 ps |
+| RA2 | 28,435 | 2,180 | 3,648 | +419 ps |
+| repair register file | 8,180 | 1,703 | 2,663 | +847 ps |
+| distribution | 7,942 | 1,490 | 1,135 | +828 ps |
+| access | 6,934 | 865 | 885 | +685 ps |
+| fuse | 6,059 | 1,155 | 878 | +992 ps |
+| fail log | 505 | 53 | 887 | +1,362 ps |
+| top level | 3 | 0 | 0.3 | |
 
-The previous release's netlist, on the RTL before the area work of both
-releases, had 1,612,559 cells, 241,002 flops and 230,145 um2. Its top level
-held 60,674 cells, which were 60,672 buffers on the constant zero bits above
-each collar's memory width on `func_rdata`, `mem_wdata` and `mem_wmask` and
-two tie cells. Whole-design synthesis now leaves those buffers out. In the
-test bus, every collar's last-hop stages now hold only its own memory width,
-and the collar ID is put on the word at its leaf's merge. Every leaf of the
-full build still serves one 144-bit collar, so the leaf merge and branch
+Whole-design synthesis leaves out the buffers that the flow would put on the
+constant zero bits above each collar's memory width on `func_rdata`,
+`mem_wdata` and `mem_wmask` (`doc/physical.rst`, section 4.7). In the test
+bus, every collar's last-hop stages hold only its own memory width, and the
+collar ID is put on the word at its leaf's merge. Every leaf of the full
+build still serves one 144-bit collar, so the leaf merge and branch
 registers stay at full width (the known issues).
 
 `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full` synthesizes and times
-one layout unit of the full build alone. On the test bus of this release it
-gave 318,172 cells, 130,952 flops and 69,453 um2 in 2,206 s of synthesis,
-where the previous release's RTL gave 462,130 cells, 140,272 flops and
-88,997 um2. Its timing step on the previous release's netlist took 4,951 s
-with the SDC's input delays and 402 s with the maximum delays that
-`syn/timing.tcl` now sets, with the same slack.
+one layout unit of the full build alone. Run on an earlier tree with the
+test bus RTL of this release, it gave 318,172 cells, 130,952 flops and
+69,453 um2 in 2,206 s of synthesis, where the test bus RTL before it was
+sized to its collars gave 462,130 cells, 140,272 flops and 88,997 um2. The
+timing step on that earlier netlist took 4,951 s with the SDC's input delays
+and 402 s with the maximum delays that `syn/timing.tcl` now sets, with the
+same slack.
 
 ## Place and Route
 
 `make pnr` lays out the pnr build unit by unit from one flow configuration
 (`syn/pnr/config.mk`, which includes `syn/config.mk`) and the SDC of
-`make synth` (`syn/hmb_top.sdc`), because the build is about 144,000 cells,
-far past the 40,000 cells that a flat layout on a 24 GB machine allows. The
+`make synth` (`syn/hmb_top.sdc`), because the build is about 144,000 cells
+(`make synth-pnr`), far past the 40,000 cells above which the specification
+let a block be laid out unit by unit. The
 units are one RA1 slice each, RA2, the test bus, the scheduler, each of the
 16 collars, the fail log, the sequencer with its generators, the repair register
 file, the distribution, the fuse controller and the access unit, each under a
 plain-port wrapper in `syn/pnr/` (`doc/physical.rst`). `syn/pnr_report.py`
 gives each unit's figures and the wall time, cores and peak memory of every
-flow step. The access unit runs at 20% utilization and RA2 at 30%, because
-the access unit's ports did not fit the edge of a smaller die and RA2 ended
-global routing with congestion at 40%. The collars are laid out one at a time,
-because all 16 under one wrapper needed a die at 10% utilization for their
-6,735 ports, and its routing did not fit the machine's memory.
+flow step. The access unit and the test bus run at 20% utilization and RA2
+at 30%, because the ports of the first two did not fit the edge of a smaller
+die (the test bus has 3,386, and 40% gives room for 2,468) and RA2 ended
+global routing with congestion at 40% in `make pnr`. The collars are laid out
+one at a time, because all 16 under one wrapper needed a die at 10%
+utilization for their 6,735 ports in `make pnr`, and its routing did not fit
+the machine's memory.
 
 Once the clock tree exists, a unit's input delays are taken from the
 earliest clock arrival at its registers, and every port-to-port budget of
 the SDC is widened by the clock arrival at that register, so a path that
 crosses the unit from port to port is neither charged nor credited with the
-unit's own clock latency (`doc/physical.rst`, sections 3.3 and 3.5). This
-release removed the port-to-port paths of the RA1 halt and of the
-scheduler's status and CTRL.ABORT_STOP pass-through, which leave their units
-from flops now. The signoff reports each unit's worst path from an input to
+unit's own clock latency (`doc/physical.rst`, sections 3.3 and 3.5). The
+RA1 halt and the scheduler's status and CTRL.ABORT_STOP leave their units
+from flops, so they cross no unit from port to port. The signoff reports each unit's worst path from an input to
 an output at both corners, or none where the unit has no such path.
 
-Every unit in the table below was laid out with this release's SDC and
-flow scripts. The sequencer, RA2, the scheduler, the access unit, the repair
-register file, the fuse controller and the distribution ran on the release
-tree. RA1 slice 0, the collars and the fail log ran on a tree whose files
-differ from it only in the access unit, the run interface and `hmb_ctrl`,
-none of which those units contain. Each large unit (RA1, RA2, the sequencer)
-was routed alone with `PNR_CORES=8`, beside small units with 2 cores and
-tests of at most a few GB, and the small units ran one or two at a time
-with 2 cores.
+Every unit in the table below was laid out with this release's SDC and flow
+configuration. The test bus and the access unit ran on this release's RTL,
+before one connection of the scheduler's bound checker was changed, which
+synthesis does not read. The other units ran on two earlier trees with the
+same SDC, whose RTL
+differs from this release's only in the access unit, the run interface, the
+top-level controller and the value of the ID constant in the package, and
+whose flow configuration lacks only the test bus's utilization line.
+`make pnr-netlists` synthesizes each unit as `make pnr` does and gives the
+checksum of its netlist without the attribute lines, which carry source line
+numbers. For each of those 24 units (RA1 slice 0, RA2, the sequencer, the
+scheduler, the repair register file, the fuse controller, the distribution,
+the fail log and the 16 collars) it gave the same checksum and cell count on
+this release's tree as on the tree of its layout, so each layout stands for
+this release. Each large unit (RA1, RA2, the sequencer) was routed alone
+with `PNR_CORES=8`, beside small units with 2 cores and tests of at most a
+few GB. The small units ran one or two at a time with 2 or 3 cores.
 
-Every unit below reached the end of the flow with every net routed, no
-router DRC violation and no negative setup or hold slack at either corner.
+Every unit below reached the end of the flow in `make pnr` (figures from
+`syn/pnr_report.py`) with every net routed, no router DRC violation and no
+negative setup or hold slack at either corner.
 Setup is given at the slow corner and hold at the fast corner, and the
 worst port-to-port path at both. The run times and peak memory of each flow
 step are in `doc/physical.rst`, section 6.
@@ -357,8 +369,9 @@ step are in `doc/physical.rst`, section 6.
 | RA1 slice 0 | 26,774, 0 | 0 | +86.4 ps, 0.0 | +29.2 ps, 0.0 | none | none | 40.5% | 26,961 | 1:16:52, 12.0 GB |
 | RA2 | 23,073, 0 | 0 | +125.5 ps, 0.0 | +45.4 ps, 0.0 | +125.5 ps, `fault_state[1774]` to `slot_released[0]` | +407.7 ps, `fault_state[1774]` to `slot_released[0]` | 30.5% | 22,022 | 0:32:26, 9.7 GB |
 | sequencer, generators | 26,811, 0 | 0 | +252.6 ps, 0.0 | +20.5 ps, 0.0 | none | none | 41.0% | 26,662 | 0:37:39, 10.7 GB |
+| test bus | 6,811, 0 | 0 | +842.1 ps, 0.0 | +22.4 ps, 0.0 | none | none | 22.0% | 6,556 | 0:38:15, 4.8 GB |
 | scheduler | 7,968, 0 | 0 | +90.7 ps, 0.0 | +25.5 ps, 0.0 | +90.7 ps, `run_budget[7]` to `rrf_req` | +374.9 ps, `run_budget[7]` to `rrf_req` | 41.4% | 7,813 | 0:23:30, 2.9 GB |
-| access | 5,645, 0 | 0 | +65.0 ps, 0.0 | +30.8 ps, 0.0 | +65.0 ps, `rst_n` to `pready` | +185.4 ps, `rst_n` to `pready` | 22.2% | 5,106 | 0:14:51, 2.8 GB |
+| access | 5,789, 0 | 0 | +87.7 ps, 0.0 | +30.8 ps, 0.0 | +87.7 ps, `rst_n` to `pready` | +206.7 ps, `rst_n` to `pready` | 22.0% | 5,249 | 0:28:36, 3.1 GB |
 | repair register file | 4,113, 0 | 0 | +164.0 ps, 0.0 | +29.9 ps, 0.0 | +164.0 ps, `req[4]` to `gnt[3]` | +410.8 ps, `req[4]` to `gnt[2]` | 47.0% | 3,295 | 0:20:02, 2.0 GB |
 | fuse | 6,220, 0 | 0 | +119.3 ps, 0.0 | +31.1 ps, 0.0 | +119.3 ps, `rst_n` to `efuse_prog` | +222.0 ps, `rst_n` to `efuse_prog` | 41.9% | 6,168 | 0:27:16, 2.7 GB |
 | fail log | 2,275, 0 | 0 | +982.1 ps, 0.0 | +29.2 ps, 0.0 | none | none | 44.7% | 1,893 | 0:12:48, 1.7 GB |
@@ -384,27 +397,19 @@ RA1 slice 1 was not laid out. `make pnr-ra1-same` synthesizes both RA1
 slices as `make pnr` does and found the two netlists the same up to names:
 equal cell counts by type, equal ports, an identical netlist once every name
 but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
-section 2), so the layout of slice 0 stands for slice 1.
-
-The test bus was not laid out on this release's RTL and SDC. Its last
-layout, on the RTL of two releases ago and before the port-to-port budgets,
-reached the end with every net routed, no DRC violation, setup +775 ps and
-hold +18.6 ps, in 1:54:34 at 8.2 GB. It is a large unit that must be routed
-alone, and it was not run again for this release.
+section 2), so the layout of slice 0 stands for slice 1. That run was on an
+earlier tree, and `make pnr-netlists` gave slice 1 the same checksum there as
+on this release's tree, the same as slice 0's.
 
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. On this release's netlist it passed in 78 s: power-on ended
-306 cycles after reset, and the test ran 1,677 cycles (reset, fuse sense and
-load, a March C with a stuck-at fault and a repair on two collars of
-different distances and read latencies, with the RTL test's checks), with
-every checked output known in 1,665 of them. The one cycle more than the
-previous release's 305 is the power-on BUSY, which now falls one cycle after
-the load ends (interface specification 5.1). An earlier report gave 268
-power-on cycles, and the netlist of the RTL of that time gave 305 when run
-again, so that difference was not in the RTL. Its cause was not traced.
+starting at X. On this release's netlist it passed in 96 s (18 s to build,
+78 s to simulate): power-on ended 306 cycles after reset, and the test ran
+1,677 cycles (reset, fuse sense and load, a March C with a stuck-at fault
+and a repair on two collars of different distances and read latencies, with
+the RTL test's checks), with every checked output known in 1,665 of them.
 `make gls-generic` passed the same test on a flat netlist of Yosys gates in
 an earlier release and was not run again. The X trace of `make gls-xcheck`,
 which plants an X on `pready` and follows it back to its flops, stops at a
@@ -412,25 +417,22 @@ submodule pin of the hierarchical netlist and does not run on it.
 
 ## Known Issues
 
-Each line gives an open item and its reason. A failing test case would be
-listed in `dv/tests/known_issues.py`, run in every `make test` and reported
-there as an expected failure. No case is listed in this release. This
-release is not release 1.0, because the test bus has not been laid out on
-its RTL.
+Each line gives an open item and its reason. A failing test case is listed
+in `dv/tests/known_issues.py`, run in every `make test` and reported there as
+an expected failure. No case is listed in this release.
 
-- `make pnr` has not laid out the test bus on this release's RTL and SDC, so the layout table does not yet cover every unit from one RTL and one SDC and this is not release 1.0. Its last layout, on older RTL and without the port-to-port budgets, passed (Place and Route above).
-- The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads, so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
-- The clean-clone `.ci/run` of this release was measured on 8 CPUs only. Its two-CPU time was last measured on an earlier tree (Verification Results above).
+- The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
+- CI on two CPUs is not shown to end within 90 minutes, so this tree is not yet release 1.0. The clean-clone `bash .ci/run` of this tree took 1,789 s on 8 CPUs, 11 s inside the 30 minutes, with 12,749 s of CPU time, which on two CPUs of the same machine means at least 6,375 s. The two-CPU run was not made on this tree. The best two-CPU figure is 3,636 s, on an earlier tree with fewer tests. Bringing the CPU time down without dropping a check is the open work.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
-- `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in the previous release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because it took 54 minutes on the test build.
+- `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
-- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which a run of the 32 soak seeds hit twice.
+- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which a run of the 32 seeds of `make soak` hit twice.
 - The cocotbext-jtag driver skips its Run-Test/Idle cycles on every other scan, so two START scans back to back see READY low on every other scan. The tests poll READY or walk the idle cycles themselves.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
 - The pauses that `test_pause` runs to their end use bits 13 and 16 of the pause count, up to 0x12003 cycles. A pause with one of bits 14, 15 or 17 to 31 set is only watched for 8,392 cycles without an OP and then ended by ABORT, because its whole length would take too long to simulate.
 - Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
-- In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
-- Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
+- In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
+- Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area in the synthesis step of `make pnr`. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
 - `test_status_timing` checks the switch of CTRL.ABORT_STOP from one side only, with the write placed at the latest cycle that must still count, because no port shows the cycle in which RA1 detects an early abort. An APB read cannot be taken in the cycle after a CMD write completes, so ERROR.CMD is checked as set two cycles after the write, not as clear one cycle after it.
