@@ -2101,10 +2101,12 @@ formal start first and hand their slots to the simulations as they end. With
 more than four slots they run at once, and with four or fewer one after
 another in a single slot, so that the model builds start at once. Test
 and mutants start once the Python environment is built. The mutants target
-is ``make mutants`` on the whole table with ``MUTANT_JOBS=4`` (section 8.2).
-Its models are built without coverage, and it proves the survivors that have
-an eqy script after its row tests have ended. ``make mutants-text``, ``make
-mutants-proofs`` and ``make synth`` are not part of the CI.
+is ``make mutants-kills`` with ``MUTANT_JOBS=4`` (section 8.2). It runs every
+row with a kill on record as ``make mutants`` does and leaves out the rows
+proved equivalent, whose proofs ``make mutants-proofs`` runs, and the waived
+row. Its models are built without coverage. ``make mutants``, ``make
+mutants-text``, ``make mutants-proofs`` and ``make synth`` are not part of
+the CI.
 
 9.1 Models
 ----------

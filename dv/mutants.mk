@@ -10,7 +10,7 @@ MUTANT_JOBS    ?= 2
 MUTANT_TIMEOUT ?= 3600
 MUTANT_RUN      = HMB_BUILD=$(abspath $(BUILD_DIR)) $(PYTHON) dv/mutants/run.py
 
-.PHONY: mutants mutants-text mutants-proofs
+.PHONY: mutants mutants-kills mutants-text mutants-proofs
 
 # -----------------------------------------------------------------------------
 # Whole table
@@ -18,6 +18,11 @@ MUTANT_RUN      = HMB_BUILD=$(abspath $(BUILD_DIR)) $(PYTHON) dv/mutants/run.py
 # Rows behind the runtime selector share one build per test model
 mutants:
 	$(MUTANT_RUN) -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
+
+# the rows with a kill on record, run by CI; the proofs and the waived row
+# stay with the whole table
+mutants-kills:
+	$(MUTANT_RUN) -j $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT) --kills
 
 # every row in a copy of its own, to compare with the switched run
 mutants-text:

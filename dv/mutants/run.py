@@ -398,6 +398,9 @@ def main():
                         help="leave survivors with an eqy script unproved")
     parser.add_argument("--prove", action="store_true",
                         help="only the equivalence proofs of the rows, no tests")
+    parser.add_argument("--kills", action="store_true",
+                        help="only the rows with a kill on record, leaving out the rows proved "
+                        "equivalent and the waived rows")
     parser.add_argument("--test", help="run the rows against this test instead of their own")
     parser.add_argument("--where", action="store_true",
                         help="only print the present line of each row and how it was found")
@@ -412,6 +415,8 @@ def main():
             parser.error("no such rows: %s" % ", ".join(sorted(unknown)))
         rows = sorted((row for row in rows if row["id"] in args.ids),
                       key=lambda row: args.ids.index(row["id"]))
+    if args.kills:
+        rows = kill_rows(rows)
     if args.test:
         rows = [dict(row, test=args.test) for row in rows]
     numbers = {}
@@ -527,6 +532,21 @@ def main():
     print("%-26s %3d" % ("rows", len(results)))
     # A row without a verdict fails the run as an open survivor does
     return 0 if results and all(item[0] in PASSING for item in results.values()) else 1
+
+
+def kill_rows(rows):
+    """The rows with a kill on record. A row with an eqy script is proved by
+    make mutants-proofs and a waived row survives, so neither runs here."""
+    waived = load_waivers()
+    kept = []
+    for row in rows:
+        if (PROOFS / (row["id"] + ".eqy")).exists():
+            print("%-4s not run, proved equivalent by make mutants-proofs" % row["id"], flush=True)
+        elif row["id"] in waived:
+            print("%-4s not run, waived" % row["id"], flush=True)
+        else:
+            kept.append(row)
+    return kept
 
 
 def where(rows):

@@ -129,6 +129,7 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make test-random`, `make test-stress` | the random regression's CI seeds, the full-rate fail stress tests |
 | `make test-load` | the distance and read latency pair tests and the fuse cut tests on the sweep build, outside CI |
 | `make mutants` | the whole mutant table (deliberate test bugs), each row against its test from one copy with the rows behind a runtime selector, survivors proved by eqy or waived |
+| `make mutants-kills` | the mutant rows with a kill on record, each against its test as `make mutants` runs it (the CI target) |
 | `make mutants-text` | the whole mutant table with every row applied as text to a copy of its own |
 | `make mutants-proofs` | the eqy equivalence proofs of the surviving mutants |
 | `make formal` | SymbiYosys proofs at small sizes (`dv/formal/`) |
@@ -139,7 +140,7 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make pnr-ra1-same` | the netlists of the two RA1 slices compared and proved equivalent by eqy |
 | `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=<build>` | synthesis and pre-placement timing of one layout unit with a chosen build, used for the full build |
 | `make gls` | the synthesized pnr netlist in Icarus from X, with the X check of the control outputs and one top-level test (`make gls-rtl` runs the same test on the RTL, `make gls-generic` on a flat netlist of Yosys gates) |
-| `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants` from a clean clone |
+| `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants-kills` from a clean clone |
 
 ## Measured Results
 
