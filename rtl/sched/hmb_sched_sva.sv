@@ -179,8 +179,10 @@ module hmb_sched_sva
   a_batch_wait_no_start :
   assert property (batch_wait |-> !head_pop && slot_busy == '0);
 
+  // A pick that finds no memory raises no ready, so its wait ends one cycle
+  // after the pick, through the registered wait flag.
   a_batch_wait_bound :
-  assert property (batch_wait |-> ##[0:4] !batch_wait);
+  assert property (batch_wait |-> ##[0:5] !batch_wait);
 
   a_batch_contiguous :
   assert property ((batch_valid & (batch_valid + 1'b1)) == '0);
