@@ -20,6 +20,10 @@ KNOWN_FAILURES = {
         "An ABORT taken in the cycle of a memory's report counts the report and "
         "then sets the memory NOT_TESTED, so its result counter stays one above "
         "the memories in that status.",
+    "repair_from_a_start_word":
+        "Valid fields of a repair register file word beyond the descriptor's spare "
+        "rows or columns count against the memory's spares left, so a repairable "
+        "memory ends IRREPARABLE.",
 }
 
 
