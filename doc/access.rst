@@ -183,8 +183,10 @@ The register file resolves the cases below, which the map leaves open.
      - The sequencer keeps the other bytes of the stored word.
    * - FLOG_CTRL above 96
      - Reads back as written. The log is given 96.
-   * - Refused read (FLOG_DATA while BUSY is set and STOPPED is not)
-     - Read data zero with the error.
+   * - Refused read (FLOG_DATA while ``run.busy`` is high and ``run.stopped`` low)
+     - Read data zero with the error. A read taken while BUSY is set only
+       for a command that has not yet reached the scheduler is served
+       (interface specification 15.3).
    * - FLOG registers with ``FAIL_LOG_EN`` at 0
      - Read as zero. Writes to FLOG_CTRL and FLOG_PTR complete without error and change nothing. FLOG_DATA is refused while busy as above.
 
@@ -343,10 +345,10 @@ step 3 until step 5, so the unsynchronized fields are sampled only while they
 are steady. Both paths need a maximum delay constraint in place of a timing
 path between the clocks. With ``tck`` at 50 MHz and ``clk`` at 480 MHz, step 6
 is reached on the fifth rising edge of ``tck`` after the edge that leaves
-Update-DR, so a Capture-DR on the sixth edge or later captures READY. This was
-measured in a bench of the access unit with ``clk`` at 500 MHz. It holds
-whenever steps 2 and 3 take less than one ``tck`` period, which they do for
-any ``clk`` above 250 MHz.
+Update-DR, so a Capture-DR on the sixth edge or later captures READY.
+``test_tap[tap_registers]`` (``make test``) checks this capture with ``clk``
+at 500 MHz. The capture edge holds whenever steps 2 and 3 take less than
+one ``tck`` period, which they do for any ``clk`` above 250 MHz.
 
 5.3 Resets
 ----------

@@ -5,13 +5,15 @@ Design Review Record
 1. Method
 =========
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan. They worked concrete cases through it and reported
-the faults they could show. A second reading of the plan and the requirements
-added the cases R-12 and R-13. The rows from R-14 on record faults found
-after the review, most of them in the block's own simulation, synthesis,
-gate-level and layout runs. Each row below gives the failing case, its
-severity, the fix made to the plan, and the test or run that covers it.
+The architecture was checked against the requirements before design work by
+working concrete cases through it, and every fault that a case could show is
+recorded as a row. A second reading of the requirements added the cases R-12
+and R-13. The rows from R-14 on record faults found later, most of them in
+the block's own simulation, synthesis, gate-level and layout runs. Each row
+below gives the failing case, its severity, the fix, and the test or run that
+covers it. Unless a row gives them for this release, the figures in the last
+column come from the runs made when the row was recorded or last changed,
+which can be on an earlier tree.
 
 2. Findings
 ===========
@@ -76,7 +78,7 @@ The findings are listed in the table below.
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - The test bus cell counts of both builds after the sizing of R-28 are given in ``doc/physical.rst``, section 4.8. The test bus has 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
+     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. The test bus has 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
@@ -121,7 +123,7 @@ The findings are listed in the table below.
      - The collar took its ID and its whole descriptor as parameters, so no two collars elaborated alike. The pnr build synthesized 16 collar modules for 15 geometries and the full build 256 for 22, each mapped on its own.
      - Medium
      - The collar takes only its geometry (``geom_t``) as a parameter and its ID on the ``collar_id`` input, tied at the instance. The fail word's collar field is gated from that input after the fail register. Collars of one geometry now merge into one module at the synthesis canonicalize step.
-     - ``test_collar_unit`` (fail words compared whole, ID included, on six collars), ``test_round_trip``, ``test_top[march_c_every_collar]``, ``test_top[fail_attribution]`` and the collar merge line of the ``make synth`` summary.
+     - ``test_collar_unit`` (fail words compared whole, ID included, on seven collars), ``test_round_trip``, ``test_top[march_c_every_collar]``, ``test_top[fail_attribution]`` and the collar merge line of the ``make synth`` summary.
    * - R-20
      - FUSE_STATUS.NEXT and BAD were 10 bits wide, which cannot hold the 1,024 of ``FUSE_RECORDS`` in the load, sweep and full builds. The full-array compare of FUSE_PROG truncated 1,024 to 0, so on a blank array, for example with a fresh spare in collar 0x93, FUSE_PROG set ERROR.FUSE and ended without a pulse, and a sense of a full array would have set NEXT to 0.
      - High
@@ -145,7 +147,7 @@ The findings are listed in the table below.
    * - R-24
      - In a flat gate netlist of the pnr build started from X, the ENABLE change flag of the scheduler's pick stage (``prep_changed``) stayed unknown from reset until the first mask load, 260 cycles later, because its compare read the mask copy, which has no reset. The first idle cycle restarts the preparation whatever the flag, so the run went on, but the flag is control state.
      - Low
-     - The compare waits for a valid bit that is reset and set by the first load. The registers left without reset, and the valid bits that guard them, are listed in ``doc/sched.rst``, section 7.
+     - The compare waits for a valid bit that is reset and set by the first load. The registers left without reset, and the valid bits that guard them, are listed in the scheduler notes, section 7.
      - ``make gls-generic`` and ``make gls`` (pass, power-on in 268 cycles), and ``test_top.py`` and ``test_power_on.py``.
    * - R-25
      - Pre-placement timing of ``make synth-pnr`` missed the 2.083 ns clock by 467 ps on three paths from ``out_valid_q`` of the slot 0 address generator, to a fail log macro data pin and to two RA1 slice 0 flops. That flop cleared every bit of ``afail.bits`` behind it, so it drove the whole data width through two or three cells.
@@ -155,7 +157,7 @@ The findings are listed in the table below.
    * - R-26
      - In the routed sequencer unit (``make pnr PNR_UNIT=seq``) the path from input ``uc_elem`` to output ``uc_rdata`` missed setup by 58.4 ps (TNS -385.6 ps). The store was read through its multiplexer from the register file's address in the same cycle, and the register file built the byte-masked write word from that read and sent it back, so one cycle held a path from the access unit through the sequencer and back, although the two sit apart in the chip.
      - Medium
-     - The register file drives ``uc`` from registers, and the sequencer merges the write strobes itself and registers the readback. A microcode read has three wait states on APB, and a write reaches the store one cycle after it is taken. A held command is sent on ``uc.ready_next``, so the hold after a microcode write stays at four cycles. The other input-to-output paths of the layout wrappers are listed in ``doc/physical.rst``, section 3.5, with their budgets in ``syn/hmb_top.sdc``.
+     - The register file drives ``uc`` from registers, and the sequencer merges the write strobes itself and registers the readback. A microcode read has three wait states on APB, and a write reaches the store one cycle after it is taken. A held command is sent on ``uc.ready_next``, so the hold after a microcode write stays at four cycles. The other input-to-output paths of the layout wrappers are listed in the physical design notes, section 3.5, with their budgets in ``syn/hmb_top.sdc``.
      - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq`` on this release routed every net with no DRC violation, a setup slack of +252.6 ps at the slow corner, a hold slack of +20.5 ps at the fast corner and no input-to-output path at either corner.
    * - R-27
      - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
@@ -166,12 +168,12 @@ The findings are listed in the table below.
      - In the full build every last-hop stage, leaf merge register and branch stage of the test bus carried the whole 144-bit fail word and the collar ID, although most memories are 16 to 72 bits wide and a collar's ID is fixed by its position. The test bus took 140,272 flops, 122,832 of them fail word registers, and 88,997 um2, more than the 256 collars together.
      - Medium
      - A collar's last-hop stages hold its valid, last and tag bits and its own memory width. The leaf puts the collar ID on the word where it enters the merge, and the merge, branch, group and root registers hold the widest memory they serve. The fail lane carries the same word in the same cycle. ``a_fail_in_width`` checks that a collar's word carries its own ID and no bit above its width.
-     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gives the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (``doc/physical.rst``, section 4.8). In the whole full build of ``make synth-full`` the test bus has 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
+     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gives the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (physical design notes, section 4.8). In the whole full build of ``make synth-full`` the test bus has 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
    * - R-29
      - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
      - Medium
      - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
-     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On this release's RTL and SDC, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps). These runs show that both units complete when each is routed alone.
+     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On this release's RTL and SDC, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps and +29.2 ps). These runs show that both units complete when each is routed alone.
    * - R-30
      - In the routed RA1 slice 0 (``make pnr PNR_UNIT=ra1_0``) the path from input ``abort_stop_en`` through one AND gate to output ``halt`` missed setup by 57.8 ps at the slow corner. CTRL.ABORT_STOP passed the register file, the scheduler and RA1 into the sequencer's end decision in one cycle, and the scheduler passed its STOPPED and BUSY status on in the same cycle from their sources in other units. The path was also charged the unit's own clock latency, because its input delay starts at the earliest register clock (190 ps into the tree) while its output delay keeps the ideal edge.
      - Medium

@@ -18,7 +18,7 @@ SRAM macros sit outside ``hmb_top``. Each collar has a functional port toward
 the SoC and a macro port toward its SRAM.
 
 The block is configured at build time by a constant descriptor table
-(``hmb_build_pkg``, section 8) and three option parameters.
+(``hmb_build_pkg``, section 8) and the three option parameters listed below.
 
 .. list-table:: Build parameters
    :header-rows: 1
@@ -502,7 +502,7 @@ TEST and REPAIR first set every memory's status to NOT_TESTED and clear the
 four result counters. Enabled memories are then started in ascending collar-ID
 order, each in the lowest free slot. A memory starts only when a slot is free
 and the sum of the power weights of the running memories plus its own is at
-most BUDGET. The order is strict: a memory never starts ahead of a lower
+most BUDGET. The order is strict, and a memory never starts ahead of a lower
 enabled ID. A memory whose weight alone exceeds BUDGET is skipped, marked
 SKIPPED and ERROR.WEIGHT is set. Each started memory runs the whole microcode
 program.
@@ -523,9 +523,9 @@ a status, and at least one was repaired in this round, the chains are
 reloaded and every memory repaired in this round is retested with its repair
 applied. A retest with no fail keeps REPAIRED. A retest that fails is analysed
 again with the spares left, which starts another round. At most
-``REPAIR_ROUNDS`` = 3 analysis rounds are made for a memory; a memory whose
-third retest still fails is IRREPARABLE. When the command ends, every fresh
-flag of a memory that passed its retest is cleared.
+``REPAIR_ROUNDS`` = 3 analysis rounds are made for a memory, and a memory
+whose third retest still fails is IRREPARABLE. When the command ends, every
+fresh flag of a memory that passed its retest is cleared.
 
 5.4 Memory status
 -----------------
@@ -581,7 +581,8 @@ command can never meet in one cycle because CMD holds one opcode.
 6.1 Command lane
 ----------------
 
-Each slot drives one command lane. A lane carries one ``cmd_t`` per cycle.
+Each slot drives one command lane. A lane carries one ``cmd_t`` per cycle,
+whose fields are listed below.
 
 .. list-table:: Command word ``cmd_t`` (MSB first)
    :header-rows: 1
@@ -624,7 +625,7 @@ lane.
 
 The expected value of bit ``b`` of an OP is ``data ^ bg_bit(b)``, with the
 column stripe ``cs`` equal to ``b[0]`` when ``mux_log2`` is 0 and ``col_par``
-otherwise.
+otherwise. The background bits are given below.
 
 .. list-table:: Background bit
    :header-rows: 1
@@ -647,7 +648,7 @@ of the memory's width with the expected word.
 -------------
 
 A collar returns a ``fail_t`` on its slot's fail lane for every read that
-miscompares and for END.
+miscompares and for END. Its fields are listed below.
 
 .. list-table:: Fail word ``fail_t`` (MSB first)
    :header-rows: 1
@@ -669,7 +670,7 @@ miscompares and for END.
      - Tag of the read or of END.
    * - bits
      - 144
-     - 1 for each miscompared IO; zero for END.
+     - 1 for each miscompared IO, zero for END.
 
 An END word has ``valid`` low and ``last`` high. The attributed fail that
 leaves the tag history (``afail_t``) keeps the same encoding.
@@ -791,7 +792,7 @@ and issues its operations 0 to ``last_op`` at each address before moving on.
 A pause element issues nothing for exactly its pause length in cycles, and
 its ``down``, ``col_fast`` and ``bg`` fields are ignored. After
 an element with ``loop_en``, while the loop counter is below ``loop_count``
-the counter increments and execution continues at ``loop_to``; otherwise the
+the counter increments and execution continues at ``loop_to``. Otherwise the
 counter clears and execution continues after the element. An element with
 both ``last`` and ``loop_en`` finishes its loop passes before the program
 ends. There is one loop
@@ -939,10 +940,10 @@ stored cells of its line in the same update and takes one spare of its kind. A
 must-repair with no spare of its kind left makes the memory irreparable. The
 remaining bits are stored as cells. The store holds 32 cells. A full store
 that must take a new cell makes the memory irreparable. A stored cell is a
-pivot when no other pivot shares its row or column; when the number of pivots
-exceeds the spare rows plus columns left, the memory is irreparable (early
-abort). On early abort with CTRL.ABORT_STOP set, the slot stops issuing and
-sends END.
+pivot when no other pivot shares its row or column. When the number of
+pivots exceeds the spare rows plus columns left, the memory is irreparable
+(early abort). On early abort with CTRL.ABORT_STOP set, the slot stops
+issuing and sends END.
 
 A single faulty cell is a stored cell that shares neither its row nor its
 column with another stored cell.
@@ -1336,7 +1337,8 @@ in which case the update is ignored. Writes use all four byte strobes.
 Capture-DR loads the result of the last completed access. An access is
 pending from its Update-DR until the TAP has seen the acknowledge of the
 ``clk`` side fall again, and READY is low while it is pending.
-Test-Logic-Reset and ``trst_n`` clear the result to zero.
+Test-Logic-Reset and ``trst_n`` clear the result to zero. The fields of the
+data register are listed below.
 
 .. list-table:: REG_ACCESS data register
    :header-rows: 1

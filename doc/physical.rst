@@ -5,23 +5,26 @@ Physical Design
 1. Design
 =========
 
-The pnr build (16 collars, two slots) synthesizes to about 167,000 cells.
-The requirements take a design past 40,000 cells through layout at reduced
-sizes or unit by unit, and the pnr build is laid out unit by unit. Routed
-flat, the build would need far more memory than a shared 24 GB machine holds
-and about seven hours of routing on eight cores.
+The pnr build (16 collars, two slots) synthesizes to about 144,000 cells in
+``make synth-pnr`` (section 4). The requirements take a design past 40,000
+cells through layout at reduced sizes or unit by unit, and the pnr build is
+laid out unit by unit. Routed flat, the build would need far more memory than
+a shared 24 GB machine holds and about seven hours of routing on eight cores.
 
 Every unit runs through the stock OpenROAD flow for ASAP7 from one
 configuration (``syn/pnr/config.mk``) and one SDC (``syn/hmb_top.sdc``). The
 configuration includes ``syn/config.mk`` of the whole-design synthesis, so the
 platform, the pnr file list, ``HMB_RAM_MACROS``, the RAM macros, the floorplan
 utilization and the corners (``WC`` and ``BC``) are the same in both. It then
-sets the unit's wrapper as the top module. The access unit alone is laid out
-at 20% utilization, because its 2,111 ports need more pin positions than the
-perimeter of a 40% die offers (1,608). The collars are laid out one at a
-time, because the 6,735 ports of all 16 needed a die at 10% utilization whose
-routing grid did not fit the machine's memory. Each unit keeps the parameters of
-the pnr build, because the wrappers import ``hmb_build_pkg`` of that build.
+sets the unit's wrapper as the top module. The access unit and the test bus
+are laid out at 20% utilization, because their ports need more pin positions
+than the perimeter of a 40% die offers (2,111 against 1,608 for the access
+unit, 3,386 against 2,468 for the test bus). RA2 is laid out at 30%, because
+it ended global routing with congestion at 40%. The collars are laid out one
+at a time, because the 6,735 ports of all 16 needed a die at 10% utilization
+whose routing grid did not fit the machine's memory. Each unit keeps the
+parameters of the pnr build, because the wrappers import ``hmb_build_pkg`` of
+that build.
 
 2. Units
 ========
@@ -480,7 +483,7 @@ units with the run before the change.
      - 4,474, 616, 582.3 um2
 
 ``make gls`` passed on the netlist of this run, with power-on ending 268 cycles
-after reset and 1,676 test cycles, as on the netlist of section 5.
+after reset and 1,676 test cycles.
 
 4. Synthesis
 ============
@@ -521,8 +524,8 @@ time and peak memory of both steps. Both summaries fail on a missing report or
 section and on any line that ``syn/report.py`` cannot parse.
 
 The pnr build gave the figures below in ``make synth-pnr``, the pnr half of
-``make synth``, on a machine shared with other builds and layout runs. Its 16
-collars were mapped as 15 modules, one for each memory geometry.
+``make synth``. Its 16 collars were mapped as 15 modules, one for each memory
+geometry.
 
 .. list-table:: Synthesis of the pnr build (``make synth-pnr``)
    :header-rows: 1
@@ -530,20 +533,22 @@ collars were mapped as 15 modules, one for each memory geometry.
    * - Figure
      - Value
    * - Cells, flops, macros
-     - 166,951, 21,149, 8
+     - 144,103, 19,617, 8
    * - Area
-     - 23,986 um2
+     - 21,492 um2
    * - Worst setup slack, slow corner, before placement
-     - +480 ps, no failing endpoint
+     - +516.1 ps, no failing endpoint
    * - Worst paths
-     - The APB address register to the microcode operation flags of slot 0 (+480 ps, 35 cells deep)
+     - The functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep
    * - Netlist step
-     - 534 s, 0.69 GB peak
+     - 1,933 s, 0.83 GB peak
    * - Timing step, unit step
-     - 34 s and 18 s, 1.01 GB and 1.49 GB peak
+     - 43 s and 24 s, 0.94 GB and 1.32 GB peak
 
-These figures predate the registered microcode readback, whose run is given
-in 3.5.
+These are the figures of this release's RTL, taken on a machine shared with
+the full build's synthesis, layout runs and tests. The synthesis runs of
+section 3.5 and the before and after figures of sections 4.1 to 4.8 were
+taken on the trees of those changes, which are earlier than this release's.
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
@@ -855,7 +860,7 @@ The figures are listed below. The netlist and timing steps of ``make
 synth-unit SYNTH_UNIT=ra2 SYNTH_BUILD=pnr`` measured the unit, and the RA
 bench's ``report_latency`` case of ``make test-ra`` and the ``ra2_latency``
 case of ``make test-top`` measured the latency, which was the same for every
-memory before and after. The unit was not laid out with the cuts.
+memory before and after. The unit was laid out with both cuts (section 6).
 
 .. list-table:: RA2 unit synthesis (``make synth-unit SYNTH_UNIT=ra2 SYNTH_BUILD=pnr``)
    :header-rows: 1
@@ -1052,7 +1057,8 @@ In the full build the test bus was larger than the 256 collars together,
 and most of its flops held returning fail words. Every last-hop stage, leaf
 merge register and branch stage carried the whole 144-bit word with the
 collar ID, although most memories of the full build are 16 to 72 bits wide.
-The return path is now sized as follows (``doc/collar.rst``, section 3.3):
+The return path is now sized as follows (collar and test bus notes, section
+3.3):
 
 * A collar's last-hop stages hold its valid, last and tag bits and the bits
   of its own memory width. A collar never sets a higher bit, which
@@ -1161,12 +1167,13 @@ machine, and the reports took about 18 of the 21 minutes of resizing and
 detailed placement. The unit runs set ``SKIP_REPORT_METRICS``, because the
 unit figures come from ``syn/pnr/signoff.tcl`` and from the router's metrics.
 
-Detailed routing takes most of the remaining time. The fail log routes about
-2,900 nets on a die of 49.5 um square that is mostly its three macros, and its
-router spent 24 minutes of CPU time, three quarters of it in the first two
-passes. More than half of its instances are hold buffers (section 3.3). A
-larger core (20% utilization, or 25% with 5 um macro halos) made the first
-pass slower, so the floorplan is kept.
+Detailed routing takes most of the remaining time. In a ``make pnr`` run of
+the fail log on an earlier tree, the unit routed about 2,900 nets on a die of
+49.5 um square that is mostly its three macros, and its router spent 24
+minutes of CPU time, three quarters of it in the first two passes. More than
+half of its instances were hold buffers (section 3.3). A larger core (20%
+utilization, or 25% with 5 um macro halos) made the first pass slower, so
+the floorplan is kept.
 
 The layout runs share the machine with other builds. At a load of 25 to 30 on
 eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every

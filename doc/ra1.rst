@@ -121,7 +121,7 @@ entries 32 to 35 are used when fewer than four of the lower entries are free. Ev
 pivot flag. A pair matrix of 630 bits records, for every two entries, whether
 they share a row or a column.
 
-Each insert port ``j`` targets the ``j``th free entry, selected by a prefix
+Each insert port ``j`` targets free entry number ``j``, selected by a prefix
 count over the valid bits at the start of the cycle. Because the cell count
 is at most 32 before any update that is applied, four free entries always
 exist, and entries freed by the same update are used from the next cycle on. The capacity

@@ -21,7 +21,7 @@ The solver has four parts:
 - a write-back unit (``hmb_ra2_wb``) that reads, fills and writes the repair
   register file word and sends the report.
 
-The sizes, the ordering table and the bit helpers are in ``hmb_ra2_pkg``.
+The sizes, the ordering table and the bit functions are in ``hmb_ra2_pkg``.
 
 2. Ports
 ========
@@ -268,9 +268,10 @@ given below for four spare rows and four spare columns.
    * - Write-back (REPAIRED only)
      - 5 plus the read latency and any grant wait
 
-The solve times measured in simulation, with a read latency of two cycles and
-no grant wait, are listed below. Busy time runs from the cycle after the
-take to the return to idle.
+The solve times below were measured in simulation with a read latency of
+two cycles and no grant wait, on the solver as first added, before the
+emitter replayed the winning ordering. No make target of this tree measures
+them. Busy time runs from the cycle after the take to the return to idle.
 
 .. list-table:: Measured solve time per state
    :header-rows: 1

@@ -213,7 +213,7 @@ follow each other without a gap. The four streamers share the ``rdist`` port
 in round-robin order. A collar with an image length of zero is passed over
 without a read. The chain shift can pause when no word is ready, for example
 while a higher-priority port holds the RRF or behind a run of very short
-images, and the shift count stays exact.
+images, and the shift count stays exact. The load signals are listed below.
 
 .. list-table:: Load signals (``hmb_load_if``)
    :header-rows: 1
@@ -268,10 +268,10 @@ first cycle with ``rrf_ready`` and ``fuse.sensed`` high. Without the fuse
 controller ``fuse.sensed`` is tied high. The first shift is two cycles later.
 Without a pause, ``done``, ``error`` and ``repair_done`` change ``T + 6``
 cycles after the start, where ``T`` is the largest ``CHAIN_LEN[k] + 32`` of
-the build, and ``busy`` falls in the same cycle. The measured load times are
-given below.
+the build, and ``busy`` falls in the same cycle. The load times that follow
+for two builds are given below.
 
-.. list-table:: Measured load time
+.. list-table:: Load time without a pause
    :header-rows: 1
 
    * - Build
@@ -286,6 +286,8 @@ given below.
 
 In the load build ``repair_done`` therefore rises 4,646 cycles after the end
 of the clear pass, within the specification's limit of 5,000 cycles.
+``test_power_on_load`` (``make test``) finds the end of the clear pass by
+polling STATUS and measures at most 4,653 cycles.
 
 3. Fuse Controller
 ==================

@@ -8,7 +8,8 @@ Slot Scheduler
 ``hmb_sched`` decodes the commands, starts memories on the slots under the
 power budget, collects the RA2 reports into the memory status array and
 sequences the repair rounds, chain reloads, fuse commands, diagnosis stops and
-abort. It is made of five submodules and a control state machine.
+abort. It is made of a control state machine and the submodules listed
+below.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -29,6 +30,11 @@ abort. It is made of five submodules and a control state machine.
    * - ``hmb_sched_status``
      - Status of every memory (4 bits each, in flops) and the four result
        counters.
+   * - ``hmb_sched_walk``
+     - Read-modify-write pass over the RRF words at the end of a REPAIR run.
+       It clears the fresh flags of the memories that passed their retest
+       and, after an ABORT, drops the fresh spares of the others (sections 4
+       and 5).
    * - ``hmb_sched_ffs``
      - Lowest set bit of a mask as a tree of two-input muxes.
 

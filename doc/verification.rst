@@ -1686,12 +1686,10 @@ runs only if a TEST completes in ``T + 1``.
 
 The DIAG cases take ``f`` as the first cycle in which a STATUS read
 completing in it returns STOPPED set, found by polling STATUS in three runs
-shifted by one cycle. A RESUME completing in ``f`` is judged with STOPPED
-set in every cycle from its take on. Interface 5.1 does not say in which
-cycle RESUME is judged against STOPPED, only that it is passed on to the
-scheduler, which it reaches in the cycle after its write completes. A RESUME
-completing in ``f - 3`` therefore meets STOPPED clear from its take to that
-cycle, while ``f - 2`` and ``f - 1`` depend on the reading.
+shifted by one cycle. Interface 15.2 judges RESUME in the cycle its write
+completes and puts the stop in force from two cycles before ``f``. A RESUME
+completing in ``f``, ``f - 1`` or ``f - 2`` is therefore taken, and one
+completing in ``f - 3`` meets no stop and is refused.
 
 A command held for the microcode tables has ``busy`` set while it is held,
 so for a held TEST that the microcode rule refuses, the hold end ``h`` is
@@ -1730,7 +1728,7 @@ The cases are listed below.
        cycle after the hold, so it completes by ``t0 + 6``. ``busy`` and
        ``irq`` follow the TEST.
    * - ``microcode_rule_at_the_write``
-     - TEST against a program that breaks the looping-pause rule: ``busy``
+     - TEST against a program that breaks the looping-pause rule. ``busy``
        stays low and ERROR.CMD is set two cycles after ``t0``. A last
        microcode write that makes the program valid lets the held TEST run.
        One that makes it invalid gives ``busy`` from ``t0`` to ``h``, with
@@ -1782,9 +1780,9 @@ The cases are listed below.
 
 The invariants below are checked in every test where they apply.
 
-* No fail is dropped: ERROR.TAG and CNT_TAGERR stay zero at the end of every
+* No fail is dropped. ERROR.TAG and CNT_TAGERR stay zero at the end of every
   test.
-* No fail is attributed to a wrong address: the memory's status and repair
+* No fail is attributed to a wrong address. The memory's status and repair
   agree with the model's fails and exhaustive search.
 * No memory is reported REPAIRED with a faulty cell of the model left
   uncovered by its repair register file word.
@@ -2319,9 +2317,11 @@ as well.
 10.4 Results
 ------------
 
-The figures below were measured with the coverage models and report of
-``make coverage`` over the runs of the four builds, with every run
-passing.
+The per-unit figures below were measured with the coverage models and
+report of ``make coverage`` over the runs of the four builds, with every run
+passing, on an earlier tree. In the CI run of this release, ``make coverage``
+gave 99.1% of lines (3,031 of 3,057) and 98.2% of branch arms (1,643 of
+1,673), with 42 lines excluded and every cover point bin hit.
 
 .. list-table:: Coverage by unit (make coverage)
    :header-rows: 1
@@ -2436,5 +2436,6 @@ The SVA counterparts are ``a_follow_onehot`` and ``a_op_from_owner``
 
 The target fails unless every run ends in PASS. A failed, unknown or
 timed-out run, or one that did not start, fails it. The status of each run
-is written to ``build/sby/summary.txt``. The five runs passed, and
-``make formal`` took 152 s with the runs one after another.
+is written to ``build/sby/summary.txt``. On an earlier tree the five runs
+passed, and ``make formal`` took 152 s with the runs one after another. In
+the CI run of this release they passed in 92 s beside the other targets.
