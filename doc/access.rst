@@ -246,7 +246,10 @@ read and the compares sit in separate cycles. RRF_ADDR cannot change during
 the access, and the register holds its size by the check cycle even when
 RRF_ADDR was written in the cycle before RRF_CMD. A collar ID at or above
 the build's collar count reads a descriptor of zero size from the table, so
-every write to it that marks a spare valid is refused.
+every write to it that marks a spare valid is refused. A write that marks no
+spare valid is taken, and because the file takes the low bits of RRF_ADDR,
+it overwrites the word of a present collar, whose word a read then returns
+(known failure ``rrf_cmd_absent_collar``).
 
 When a spare fails the compare, the write is refused. The check state
 returns to idle without a request, ERROR.CMD is set on the same edge, and the

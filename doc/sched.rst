@@ -143,8 +143,12 @@ and the descriptor travels with the memory to the slot registers. The check
 stage drops the memory as SKIPPED with a ``weight_skip`` pulse when its
 weight alone is above BUDGET. Otherwise
 it reads the memory's RRF word, and the spares left are the descriptor's
-spares minus the valid spares of the word (zero at least). The memory then
-enters the ready queue. A word that returns to an empty queue is the queue
+spares minus the valid spares of the word (zero at least). Interface
+specification 10.1 subtracts only the descriptor's spares that are valid, so
+a word with a valid field beyond the descriptor's spare rows or columns
+leaves the memory fewer spares than specified and can make a repairable
+memory IRREPARABLE (known failure ``repair_from_a_start_word``). The memory
+then enters the ready queue. A word that returns to an empty queue is the queue
 head in the same cycle.
 
 The slot stage starts the queue head when a slot is free and the weight in
@@ -183,7 +187,11 @@ The first batch is picked beside the queue by ``hmb_sched_batch``, from the
 same mask and in the same cycles in which the pick stage is loaded. It takes
 the lowest enabled memories in collar-ID order, at most ``NUM_SLOTS`` of them,
 and closes at the first memory whose weight would bring the batch sum above
-BUDGET. The spare counts come from the spare use table of the RRF (section
+BUDGET. A memory whose weight alone is above BUDGET closes it too, although
+the rules of interface specification 5.2 skip that memory and start the ones
+behind it with the first batch. Those memories start from the queue instead,
+one cycle later per skipped memory (known failure
+``first_start_after_three_skips``). The spare counts come from the spare use table of the RRF (section
 6), which holds the valid row and column spares of every word in flops, so
 the batch needs no RRF read. Its stages are listed below, with cycle 0 the
 cycle in which the preparation starts over.
@@ -303,7 +311,9 @@ A round with no REPAIRED report ends the run. The scheduler then clears the
 fresh flags of every memory that passed a retest, by a read-modify-write of
 its RRF word, and ends the command. A memory whose status goes from REPAIRED
 back to TESTING for a retest leaves CNT_REPAIR until its retest report, so the
-counters always equal the number of memories in each status.
+counters equal the number of memories in each status. An ABORT taken in the
+cycle of a report breaks this, because the report is counted and the memory
+is then set NOT_TESTED (known failure ``abort_at_report``).
 
 5. Abort
 ========
