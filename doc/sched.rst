@@ -191,9 +191,9 @@ BUDGET. A memory whose weight alone is above BUDGET closes it too, although
 the rules of interface specification 5.2 skip that memory and start the ones
 behind it with the first batch. Those memories start from the queue instead,
 one cycle later per skipped memory (known failure
-``first_start_after_three_skips``). The spare counts come from the spare use table of the RRF (section
-6), which holds the valid row and column spares of every word in flops, so
-the batch needs no RRF read. Its stages are listed below, with cycle 0 the
+``first_start_after_three_skips``). The spare counts come from the spare use
+table of the RRF (section 6), which holds the valid row and column spares of
+every word in flops, so the batch needs no RRF read. Its stages are listed below, with cycle 0 the
 cycle in which the preparation starts over.
 
 .. list-table:: Batch pipeline
