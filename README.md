@@ -44,8 +44,8 @@ The items below are implemented in RTL and exercised by the top-level tests.
 
 - March sequencer with a 16-element microcode store (up to eight operations per
   element, both directions, row-fast and column-fast order, four backgrounds,
-  loops and retention pauses). Every algorithm from ATS to March SS of the
-  BIST/BISR overview's table runs as microcode (`dv/tests/cases/`). A program
+  loops and retention pauses). Every algorithm from ATS to March SS in Table II
+  of the BIST/BISR overview (section III.A) runs as microcode (`dv/tests/cases/`). A program
   with chained looping zero-length pauses is refused with ERROR.CMD.
 - Eight slots issuing one operation per cycle each, with no bubble at element
   boundaries, direction reversals or loops, under a power-weight budget in
