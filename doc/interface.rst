@@ -566,9 +566,11 @@ Each memory has a 4-bit status, listed below.
 ABORT stops issuing on every slot in the next cycle. Every active lane sends
 END, and the returning fails are drained through RA1, so every collar is
 released. A chain load in progress finishes. Every memory still TESTING is
-set to NOT_TESTED. In a REPAIR command, every memory repaired in the current
-round that has not passed its retest loses the spares whose fresh flag is set,
-is set to NOT_TESTED, and the chains are reloaded before the command ends.
+set to NOT_TESTED. A memory whose report is taken in the cycle in which the
+ABORT is taken keeps its result and is counted. In a REPAIR command, every
+memory repaired in the current round that has not passed its retest loses the
+spares whose fresh flag is set, is set to NOT_TESTED, and the chains are
+reloaded before the command ends.
 During FUSE_PROG, ABORT lets the record being programmed finish, including
 its verify and fused flag, and the command ends there. ABORT has no effect on
 LOAD and FUSE_SENSE, which run to their end. In DIAG, ABORT while running or
@@ -709,9 +711,10 @@ of cycles from ``t0`` to the first OP at the SRAM port.
 
 The limit applies to every memory of the first batch of a TEST or REPAIR
 (5.2). The batch is the lowest enabled memories in collar-ID order, at most
-one per slot, whose weights sum to at most BUDGET. It is prepared while the
-controller is idle, and the preparation starts over after every change of
-ENABLE or BUDGET and after every RRF_CMD access. The whole batch is ready 6
+one per slot, whose weights sum to at most BUDGET. Memories skipped for their
+weight (5.2) are left out of it. It is prepared while the controller is
+idle, and the preparation starts over after every change of ENABLE or BUDGET
+and after every RRF_CMD access. The whole batch is ready 6
 cycles after the cycle in which a write that changes ENABLE completes, and
 one cycle earlier after a BUDGET write. When the CMD write completes at least
 6 cycles after that write and the command is not held for a microcode write

@@ -177,9 +177,10 @@ The first batch is picked beside the queue by ``hmb_sched_batch``, from the
 same mask and in the same cycles in which the pick stage is loaded. It takes
 the lowest enabled memories in collar-ID order, at most ``NUM_SLOTS`` of them,
 and closes at the first memory whose weight would bring the batch sum above
-BUDGET. The spare counts come from the spare use table of the RRF (section
-6), which holds the valid row and column spares of every word in flops, so
-the batch needs no RRF read. Its stages are listed below, with cycle 0 the
+BUDGET. A memory whose own weight is above BUDGET is skipped in the run, so it
+takes no place in the batch and does not close it. The spare counts come from
+the spare use table of the RRF (section 6), which holds the valid row and
+column spares of every word in flops, so the batch needs no RRF read. Its stages are listed below, with cycle 0 the
 cycle in which the preparation starts over.
 
 .. list-table:: Batch pipeline
@@ -188,8 +189,8 @@ cycle in which the preparation starts over.
    * - Cycle
      - Stage
    * - 0
-     - Enabled memories below each bit of a 16-bit group counted, as
-       thermometer codes that saturate at ``NUM_SLOTS``.
+     - Enabled memories of weight at most BUDGET below each bit of a 16-bit
+       group counted, as thermometer codes that saturate at ``NUM_SLOTS``.
    * - 1
      - Enabled memories below each group, by a prefix tree over the groups.
    * - 2
@@ -304,7 +305,9 @@ counters always equal the number of memories in each status.
 
 ABORT during a run pulses ``slot.abort`` in the next cycle, stops every new
 start and empties the ready queue. Every memory that is TESTING in the
-acceptance cycle is marked aborted, and its report is dropped when it arrives.
+acceptance cycle and does not report in it is marked aborted, and its report
+is dropped when it arrives. A report taken in the acceptance cycle is counted,
+so that memory keeps its result.
 The scheduler waits until every slot is released and every started memory has
 reported. The aborted memories are then set to NOT_TESTED.
 

@@ -12,14 +12,6 @@ KNOWN_FAILURES = {
         "The repair register file takes the low bits of RRF_ADDR, so with fewer "
         "than 256 collars an RRF_CMD write of a word with no valid spare to an "
         "absent collar overwrites the word of a present one, and a read returns it.",
-    "first_start_after_three_skips":
-        "The first batch closes at a memory whose weight is over BUDGET, so a "
-        "memory behind skipped ones starts from the queue one cycle later per "
-        "skip and its March C overhead exceeds 16 cycles at distance 6.",
-    "abort_at_report":
-        "An ABORT taken in the cycle of a memory's report counts the report and "
-        "then sets the memory NOT_TESTED, so its result counter stays one above "
-        "the memories in that status.",
     "repair_from_a_start_word":
         "Valid fields of a repair register file word beyond the descriptor's spare "
         "rows or columns count against the memory's spares left, so a repairable "

@@ -358,6 +358,12 @@ module hmb_sched
 
   assign final_valid = report.valid && !report_dropped;
 
+  // A report taken in the ABORT acceptance cycle keeps its result, so that
+  // memory is left out of the aborted set.
+  logic [NUM_COLLARS-1:0] reported_now;
+
+  assign reported_now = final_valid ? (NUM_COLLARS'(1) << report_index) : '0;
+
   // ===========================================================================
   // Fresh flag walk
   // ===========================================================================
@@ -506,7 +512,7 @@ module hmb_sched
           if (accept_abort) begin
             state      <= DRAIN;
             abort_seen <= 1'b1;
-            aborted    <= testing;
+            aborted    <= testing & ~reported_now;
           end else if (round_end) begin
             if (repair_cmd && (retest != '0)) begin
               state    <= ROUND_LOAD;

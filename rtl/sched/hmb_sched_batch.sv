@@ -104,14 +104,21 @@ module hmb_sched_batch
   // ===========================================================================
   // Stage 0: count inside each group
   // ===========================================================================
-  logic   [NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_in;
-  therm_t [NUM_GROUPS-1:0][GROUP_BITS-1:0] local_d;
-  therm_t [NUM_GROUPS-1:0]                 total_d;
-  logic   [NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_q;
-  therm_t [NUM_GROUPS-1:0][GROUP_BITS-1:0] local_q;
-  therm_t [NUM_GROUPS-1:0]                 total_q;
+  logic   [ NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_in;
+  therm_t [ NUM_GROUPS-1:0][GROUP_BITS-1:0] local_d;
+  therm_t [ NUM_GROUPS-1:0]                 total_d;
+  logic   [ NUM_GROUPS-1:0][GROUP_BITS-1:0] mask_q;
+  therm_t [ NUM_GROUPS-1:0][GROUP_BITS-1:0] local_q;
+  therm_t [ NUM_GROUPS-1:0]                 total_q;
+  logic   [NUM_COLLARS-1:0]                 fits;
 
-  assign mask_in = PAD_W'(load_mask);
+  // Memories over BUDGET are skipped in the run, so they take no rank. Each
+  // compare is against the constant weight of its collar.
+  for (genvar m = 0; m < NUM_COLLARS; m++) begin : g_fits
+    assign fits[m] = (BUDGET_W'(desc_of(COLLAR_W'(m)).weight) <= budget);
+  end
+
+  assign mask_in = PAD_W'(load_mask & fits);
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin

@@ -47,6 +47,7 @@ module hmb_sched_sva
     input logic                                          batch_take,
     input logic                                          batch_wait,
     input logic                                          batch_ready,
+    input logic                                          batch_done,
     input logic       [  NUM_SLOTS-1:0]                  batch_valid,
     input logic       [  NUM_SLOTS-1:0][   COLLAR_W-1:0] batch_mem,
     input logic       [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] batch_rows,
@@ -221,6 +222,7 @@ module hmb_sched_sva
   logic [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] taken_rows;
   logic [  NUM_SLOTS-1:0][SPARE_CNT_W-1:0] taken_cols;
   logic [BATCH_CNT_W-1:0]                  taken_count;
+  logic [   BUDGET_W-1:0]                  taken_weight;
   logic                                    stream_in_batch;
   logic                                    stream_checked;
   logic [   COLLAR_W-1:0]                  expect_mem;
@@ -237,12 +239,13 @@ module hmb_sched_sva
         stream_index <= stream_index + 1'b1;
       end
       if (batch_take) begin
-        taken_q     <= 1'b1;
-        taken_valid <= batch_valid;
-        taken_mem   <= batch_mem;
-        taken_rows  <= batch_rows;
-        taken_cols  <= batch_cols;
-        taken_count <= batch_count;
+        taken_q      <= 1'b1;
+        taken_valid  <= batch_valid;
+        taken_mem    <= batch_mem;
+        taken_rows   <= batch_rows;
+        taken_cols   <= batch_cols;
+        taken_count  <= batch_count;
+        taken_weight <= batch_weight;
       end
     end
   end
@@ -275,6 +278,24 @@ module hmb_sched_sva
 
   a_batch_drop_after_take :
   assert property (drop_now |-> taken_q || batch_take);
+
+  // Only the budget closes a batch that has a slot left, so the stream entry
+  // behind the batch must not fit beside it. Memories over BUDGET never
+  // reach the stream.
+  logic                   closed_known;
+  logic [BATCH_CNT_W-1:0] closed_count;
+  logic [   WEIGHT_W-1:0] return_weight;
+  logic [     BUDGET_W:0] closed_sum;
+
+  assign closed_known = taken_q || batch_done;
+  assign closed_count = taken_q ? taken_count : batch_count;
+  assign return_weight = hmb_build_pkg::desc_of(return_mem).weight;
+  assign closed_sum    = (BUDGET_W + 1)'(taken_q ? taken_weight : batch_weight)
+      + (BUDGET_W + 1)'(return_weight);
+
+  a_batch_closed_by_budget :
+  assert property (return_push && closed_known && (stream_index == STREAM_W'(closed_count))
+      && (closed_count < BATCH_CNT_W'(NUM_SLOTS)) |-> closed_sum > (BUDGET_W + 1)'(budget));
 
   for (genvar k = 0; k < NUM_SLOTS; k++) begin : g_batch_use
     spare_use_t                   use_k;
@@ -388,6 +409,7 @@ bind hmb_sched hmb_sched_sva #(
     .batch_take   (batch_take),
     .batch_wait   (batch_wait),
     .batch_ready  (batch_ready),
+    .batch_done   (u_prep.u_batch.stage_valid[u_prep.u_batch.STAGES-1]),
     .batch_valid  (batch_valid),
     .batch_mem    (batch_mem),
     .batch_rows   (batch_rows),
