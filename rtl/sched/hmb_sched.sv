@@ -278,8 +278,10 @@ module hmb_sched
 
   // A TEST or REPAIR that arrives while the batch is still being picked
   // waits for it, with no start from the queue, so the batch memories start
-  // together as soon as the pick is done.
-  assign batch_wait  = batch_wait_q && !accept_abort;
+  // together as soon as the pick is done. A run whose memories are all
+  // skipped can end before the pick, and the idle restart would then keep
+  // the wait alive, so the wait holds only in RUN.
+  assign batch_wait  = batch_wait_q && (state == RUN) && !accept_abort;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -180,8 +180,9 @@ module hmb_sched_sva
   a_batch_wait_no_start :
   assert property (batch_wait |-> !head_pop && slot_busy == '0);
 
-  // A pick that finds no memory raises no ready, so its wait ends one cycle
-  // after the pick, through the registered wait flag.
+  // A command taken in a restart cycle, as behind an RRF_CMD access, waits
+  // through all five stages, and the registered wait flag falls one cycle
+  // after the pick.
   a_batch_wait_bound :
   assert property (batch_wait |-> ##[0:5] !batch_wait);
 
