@@ -180,9 +180,8 @@ module hmb_sched_sva
   a_batch_wait_no_start :
   assert property (batch_wait |-> !head_pop && slot_busy == '0);
 
-  // A command taken in a restart cycle, as behind an RRF_CMD access, waits
-  // through all five stages, and the registered wait flag falls one cycle
-  // after the pick.
+  // A command taken in a restart cycle waits through all five stages, and
+  // the registered wait flag falls one cycle after the pick.
   a_batch_wait_bound :
   assert property (batch_wait |-> ##[0:5] !batch_wait);
 
