@@ -187,14 +187,12 @@ The first batch is picked beside the queue by ``hmb_sched_batch``, from the
 same mask and in the same cycles in which the pick stage is loaded. It takes
 the lowest enabled memories in collar-ID order, at most ``NUM_SLOTS`` of them,
 and closes at the first memory whose weight would bring the batch sum above
-BUDGET. A memory whose weight alone is above BUDGET closes it too, although
-the rules of interface specification 5.2 skip that memory and start the ones
-behind it with the first batch. Those memories start from the queue instead,
-one cycle later per skipped memory (known failure
-``first_start_after_three_skips``). The spare counts come from the spare use
-table of the RRF (section 6), which holds the valid row and column spares of
-every word in flops, so the batch needs no RRF read. Its stages are listed below, with cycle 0 the
-cycle in which the preparation starts over.
+BUDGET. A memory whose own weight is above BUDGET is skipped in the run, so it
+takes no place in the batch and does not close it. The spare counts come from
+the spare use table of the RRF (section 6), which holds the valid row and
+column spares of every word in flops, so the batch needs no RRF read. Its
+stages are listed below, with cycle 0 the cycle in which the preparation
+starts over.
 
 .. list-table:: Batch pipeline
    :header-rows: 1
@@ -202,8 +200,8 @@ cycle in which the preparation starts over.
    * - Cycle
      - Stage
    * - 0
-     - Enabled memories below each bit of a 16-bit group counted, as
-       thermometer codes that saturate at ``NUM_SLOTS``.
+     - Enabled memories of weight at most BUDGET below each bit of a 16-bit
+       group counted, as thermometer codes that saturate at ``NUM_SLOTS``.
    * - 1
      - Enabled memories below each group, by a prefix tree over the groups.
    * - 2
@@ -311,16 +309,18 @@ A round with no REPAIRED report ends the run. The scheduler then clears the
 fresh flags of every memory that passed a retest, by a read-modify-write of
 its RRF word, and ends the command. A memory whose status goes from REPAIRED
 back to TESTING for a retest leaves CNT_REPAIR until its retest report, so the
-counters equal the number of memories in each status. An ABORT taken in the
-cycle of a report breaks this, because the report is counted and the memory
-is then set NOT_TESTED (known failure ``abort_at_report``).
+counters equal the number of memories in each status. A memory whose report
+is taken in the cycle of an ABORT keeps its result and is counted, because
+the abort marks only the memories still testing after that report.
 
 5. Abort
 ========
 
 ABORT during a run pulses ``slot.abort`` in the next cycle, stops every new
 start and empties the ready queue. Every memory that is TESTING in the
-acceptance cycle is marked aborted, and its report is dropped when it arrives.
+acceptance cycle and does not report in it is marked aborted, and its report
+is dropped when it arrives. A report taken in the acceptance cycle is counted,
+so that memory keeps its result.
 The scheduler waits until every slot is released and every started memory has
 reported. The aborted memories are then set to NOT_TESTED.
 

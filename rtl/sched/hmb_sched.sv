@@ -278,8 +278,10 @@ module hmb_sched
 
   // A TEST or REPAIR that arrives while the batch is still being picked
   // waits for it, with no start from the queue, so the batch memories start
-  // together as soon as the pick is done.
-  assign batch_wait  = batch_wait_q && !accept_abort;
+  // together as soon as the pick is done. A run whose memories are all
+  // skipped can end before the pick, and the idle restart would then keep
+  // the wait alive, so the wait holds only in RUN.
+  assign batch_wait  = batch_wait_q && (state == RUN) && !accept_abort;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -357,6 +359,12 @@ module hmb_sched
   end
 
   assign final_valid = report.valid && !report_dropped;
+
+  // A report taken in the ABORT acceptance cycle keeps its result, so that
+  // memory is left out of the aborted set.
+  logic [NUM_COLLARS-1:0] reported_now;
+
+  assign reported_now = final_valid ? (NUM_COLLARS'(1) << report_index) : '0;
 
   // ===========================================================================
   // Fresh flag walk
@@ -506,7 +514,7 @@ module hmb_sched
           if (accept_abort) begin
             state      <= DRAIN;
             abort_seen <= 1'b1;
-            aborted    <= testing;
+            aborted    <= testing & ~reported_now;
           end else if (round_end) begin
             if (repair_cmd && (retest != '0)) begin
               state    <= ROUND_LOAD;
