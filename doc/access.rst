@@ -242,9 +242,14 @@ and column spares 4 to 7 below its ``width``. The ``rows`` and ``width`` of
 RRF_ADDR are registered from the descriptor table every cycle, so the table
 read and the compares sit in separate cycles. RRF_ADDR cannot change during
 the access, and the register holds its size by the check cycle even when
-RRF_ADDR was written in the cycle before RRF_CMD. A collar ID at or above
-the build's collar count reads a descriptor of zero size from the table, so
-every write to it that marks a spare valid is refused.
+RRF_ADDR was written in the cycle before RRF_CMD.
+
+A read or write with a collar ID at or above the build's collar count is
+refused in the cycle that takes the RRF_CMD write. The file has only
+``NUM_COLLARS`` words and takes the low bits of the ID, so the ID is compared
+in full here. The access stays idle and raises no request, and ERROR.CMD is
+set on the next edge. A refused read clears RRF_DATA and RRF_FLAGS, and a
+refused write leaves them as they are.
 
 When a spare fails the compare, the write is refused. The check state
 returns to idle without a request, ERROR.CMD is set on the same edge, and the
@@ -269,6 +274,9 @@ register file takes the RRF_CMD write.
    * - Write (2), refused
      - None
      - Cycle 2, together with ERROR.CMD
+   * - Read or write, collar ID not below the collar count
+     - None
+     - Stays high, ERROR.CMD in cycle 1
 
 5. TAP
 ======
@@ -424,7 +432,7 @@ checkers check the properties listed below.
    * - ``hmb_csr_sva``
      - RRF request held until grant, read data only while an RRF_CMD read is waiting for it.
    * - ``hmb_csr_sva``
-     - No RRF write request holds a valid spare at or above the ``rows`` or ``width`` of its collar (``a_rrf_write_in_memory``), and a refused write ends the access without a request (``a_rrf_refused_no_request``).
+     - No RRF request names a collar at or above the collar count (``a_rrf_req_present``), no RRF write request holds a valid spare at or above the ``rows`` or ``width`` of its collar (``a_rrf_write_in_memory``), and a refused command ends the access without a request (``a_rrf_refused_no_request``).
    * - ``hmb_csr_sva``
      - One fail log read at a time, ``diag.rd_valid`` only while a read waits, no acknowledge while it waits, acknowledge in the cycle after the entry returns.
    * - ``hmb_csr_sva``

@@ -378,12 +378,12 @@ The register map is given in the table below.
      - RRF_ADDR
      - RW
      - 0
-     - [7:0] collar ID for RRF_CMD.
+     - [7:0] collar ID for RRF_CMD. An ID at or above the number of collars names no word (11.1).
    * - 0x184
      - RRF_CMD
      - WO, idle only
      - 0
-     - 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word, refused with ERROR.CMD for an address beyond the memory (11.1).
+     - 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word, refused with ERROR.CMD for an address beyond the memory. Both are refused with ERROR.CMD when RRF_ADDR names no collar (11.1).
    * - 0x190 + 4i
      - RRF_DATA[i], i = 0..3
      - RW
@@ -925,6 +925,9 @@ A faulty cell is a pair (logical row, IO). Fails on the same IO of one row at
 different column-mux positions are one cell. A spare row covers one logical
 row, a spare column one IO. At the start of a memory the spares left are the
 descriptor's spares minus those valid in its repair register file word.
+Only fields below the descriptor's ``spare_rows`` (row spares) and
+``spare_cols`` (column spares) are counted, so a valid field beyond them
+takes no spare.
 
 10.2 RA1
 --------
@@ -996,6 +999,12 @@ register access itself completes normally, with no PSLVERR on APB and no
 ERROR bit in the TAP's captured data. Fields that are not marked valid are
 not checked. An accepted write stores the word as written, so no valid spare
 of the file ever names a row or IO beyond its memory.
+
+An RRF_CMD read or write with RRF_ADDR at or above the number of collars is
+refused with ERROR.CMD and does not access the file, so no word changes. The
+register access completes normally as for a refused write. A refused write
+leaves RRF_DATA and RRF_FLAGS unchanged, and a refused read clears both, so
+such an ID reads as a word with no valid spare.
 
 The file is one RAM with an arbiter that serves its requesters in this order:
 clear pass, fuse merge, RA2 result, distribution, scheduler, register access.

@@ -8,10 +8,6 @@ the coverage report accepts its failed runs."""
 import pytest
 
 KNOWN_FAILURES = {
-    "rrf_cmd_absent_collar":
-        "The repair register file takes the low bits of RRF_ADDR, so with fewer "
-        "than 256 collars an RRF_CMD write of a word with no valid spare to an "
-        "absent collar overwrites the word of a present one, and a read returns it.",
     "first_start_after_three_skips":
         "The first batch closes at a memory whose weight is over BUDGET, so a "
         "memory behind skipped ones starts from the queue one cycle later per "

@@ -52,6 +52,8 @@ module hmb_csr_rrf
   // RRF_DATA and RRF_FLAGS
   // ===========================================================================
   spare_array_t                               spare_q;
+  logic                                       rrf_start;
+  logic                                       rrf_absent_read;
   spare_array_t                               spare_next;
   logic         [NUM_SPARES-1:0]              fresh;
   logic         [NUM_SPARES-1:0][FIELD_W-1:0] spare_fields;
@@ -76,6 +78,8 @@ module hmb_csr_rrf
     spare_next = spare_q;
     if (rrf_state_q == RRF_READ && rrf.rvalid) begin
       spare_next = spare_array_t'(rrf.rdata);
+    end else if (rrf_absent_read) begin
+      spare_next = '0;
     end else if (data_write) begin
       for (int s = 0; s < NUM_SPARES; s++) begin
         if (entry == 2'(s / 2)) begin
@@ -111,6 +115,7 @@ module hmb_csr_rrf
   // in separate cycles. RRF_ADDR cannot change while the access runs, and the
   // size register has caught up with it by the check cycle.
   logic              rrf_beyond;
+  logic              rrf_absent;
   logic              rrf_refused;
   logic [ROWS_W-1:0] rrf_rows_q;
   logic [ROWS_W-1:0] rrf_width_q;
@@ -133,15 +138,19 @@ module hmb_csr_rrf
     end
   end
 
-  assign rrf_refused = (rrf_state_q == RRF_CHECK) & rrf_beyond;
+  // A collar ID at or above the build's count is refused in the cycle that
+  // takes the command, before the low ID bits can reach the file.
+  assign rrf_absent      = (COLLAR_W + 1)'(collar) >= (COLLAR_W + 1)'(NUM_COLLARS);
+  assign rrf_absent_read = rrf_start & rrf_absent & (req_wdata[RRF_OP_W-1:0] == RRF_OP_READ);
+
+  assign rrf_refused     = ((rrf_state_q == RRF_CHECK) & rrf_beyond) | (rrf_start & rrf_absent);
 
   // ===========================================================================
   // Access state
   // ===========================================================================
-  logic rrf_start;
   logic rrf_we_q;
 
-  assign rrf_start = cmd_write
+  assign rrf_start = cmd_write & (rrf_state_q == RRF_IDLE)
       & ((req_wdata[RRF_OP_W-1:0] == RRF_OP_READ) | (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE));
 
   always_ff @(posedge clk) begin
@@ -151,7 +160,7 @@ module hmb_csr_rrf
     end else begin
       case (rrf_state_q)
         RRF_IDLE: begin
-          if (rrf_start) begin
+          if (rrf_start && !rrf_absent) begin
             rrf_we_q <= req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE;
             if (req_wdata[RRF_OP_W-1:0] == RRF_OP_WRITE) begin
               rrf_state_q <= RRF_CHECK;

@@ -104,10 +104,12 @@ module hmb_csr_sva
   // ===========================================================================
   // RRF_CMD writes within the memory
   // ===========================================================================
-  // A refused write ends the access without a request, and no write that
-  // reaches the file holds a valid spare beyond the memory of its collar.
+  // A refused command ends the access without a request, and no request
+  // names a collar beyond the build. The file takes only the low ID bits, so
+  // an absent collar is checked here by its full ID before the descriptor
+  // of zero size can pass an empty word.
   function automatic logic word_in_memory(input logic [COLLAR_W-1:0] collar, input rrf_word_t word);
-    word_in_memory = 1'b1;
+    word_in_memory = int'(collar) < NUM_COLLARS;
     for (int s = 0; s < SPARE_ROWS; s++) begin
       if (word.row[s].valid && int'(word.row[s].addr) >= int'(desc_of(collar).rows)) begin
         word_in_memory = 1'b0;
@@ -122,6 +124,9 @@ module hmb_csr_sva
 
   a_rrf_write_in_memory :
   assert property (rrf_req && rrf_we |-> word_in_memory(rrf_addr, rrf_wdata));
+
+  a_rrf_req_present :
+  assert property (rrf_req |-> int'(rrf_addr) < NUM_COLLARS);
 
   a_rrf_refused_no_request :
   assert property (rrf_refused |=> !rrf_req && !rrf_busy);

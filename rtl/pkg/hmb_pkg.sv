@@ -215,13 +215,20 @@ package hmb_pkg;
     logic [SPARE_CNT_W-1:0] cols;
   } spare_use_t;
 
-  function automatic spare_use_t spare_use_of(rrf_word_t word);
+  // Fields at or above the memory's own spare counts are not counted.
+  function automatic spare_use_t spare_use_of(input rrf_word_t word,
+                                              input logic [SPARE_CNT_W-1:0] spare_rows,
+                                              input logic [SPARE_CNT_W-1:0] spare_cols);
     spare_use_of = '0;
     for (int spare = 0; spare < SPARE_ROWS; spare++) begin
-      spare_use_of.rows = spare_use_of.rows + SPARE_CNT_W'(word.row[spare].valid);
+      if (SPARE_CNT_W'(spare) < spare_rows) begin
+        spare_use_of.rows = spare_use_of.rows + SPARE_CNT_W'(word.row[spare].valid);
+      end
     end
     for (int spare = 0; spare < SPARE_COLS; spare++) begin
-      spare_use_of.cols = spare_use_of.cols + SPARE_CNT_W'(word.col[spare].valid);
+      if (SPARE_CNT_W'(spare) < spare_cols) begin
+        spare_use_of.cols = spare_use_of.cols + SPARE_CNT_W'(word.col[spare].valid);
+      end
     end
   endfunction
 

@@ -35,6 +35,7 @@ module hmb_rdist_sva #(
   // Shift count
   // ===========================================================================
   logic [COUNT_W-1:0] shifts;
+  logic               started;
 
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
@@ -44,11 +45,21 @@ module hmb_rdist_sva #(
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      started <= 1'b0;
+    end else if (start) begin
+      started <= 1'b1;
+    end
+  end
+
   a_shift_count_exact :
   assert property (finish |-> shifts == COUNT_W'(TOTAL));
 
+  // The count since the last start bounds the shifts, so a chain that moves
+  // before its first load, past its length or between loads is caught.
   a_no_shift_when_idle :
-  assert property (!running |-> ##1 !shift);
+  assert property (shift |-> started && shifts < COUNT_W'(TOTAL));
 
   a_start_when_idle :
   assert property (start |-> !running);

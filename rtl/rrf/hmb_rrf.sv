@@ -217,12 +217,18 @@ module hmb_rrf
   // Spare use table
   // ===========================================================================
   // Every write to the RAM passes the access stage, so the table follows the
-  // words with no read and the scheduler gets its counts from flops.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      spare_use <= '0;
-    end else if (access_en && access_we) begin
-      spare_use[access_addr] <= spare_use_of(access_wdata);
+  // words with no read and the scheduler gets its counts from flops. Each
+  // entry counts only the spares of its own descriptor, because a word may
+  // hold valid fields beyond them that no image or record carries.
+  for (genvar c = 0; c < NUM_COLLARS; c++) begin : g_use
+    localparam desc_t DESC = desc_of(COLLAR_W'(c));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        spare_use[c] <= '0;
+      end else if (access_en && access_we && access_addr == WORD_AW'(c)) begin
+        spare_use[c] <= spare_use_of(access_wdata, DESC.spare_rows, DESC.spare_cols);
+      end
     end
   end
 

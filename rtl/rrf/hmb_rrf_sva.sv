@@ -4,6 +4,7 @@
 
 module hmb_rrf_sva
   import hmb_pkg::*;
+  import hmb_build_pkg::*;
 #(
     parameter int unsigned NUM_PORTS    = 5,
     parameter int unsigned NUM_WORDS    = 16,
@@ -82,7 +83,12 @@ module hmb_rrf_sva
   assert property (rrf_ready && $past(
       access_en && !access_we
   ) |-> spare_use_of(
-      ram_rdata
+      ram_rdata,
+      desc_of(
+          COLLAR_W'($past(access_addr))
+      ).spare_rows,
+      desc_of(
+          COLLAR_W'($past(access_addr))).spare_cols
   ) == spare_use[$past(
       access_addr
   )]);
