@@ -17,9 +17,10 @@ KNOWN_FAILURES = {
         "then sets the memory NOT_TESTED, so its result counter stays one above "
         "the memories in that status.",
     "repair_from_a_start_word":
-        "Valid fields of a repair register file word beyond the descriptor's spare "
-        "rows or columns count against the memory's spares left, so a repairable "
-        "memory ends IRREPARABLE.",
+        "The scheduler's queue stream counts every valid field of a repair register "
+        "file word, also those beyond the descriptor's spare rows or columns, so its "
+        "spares left disagree with the spare use table and the batch stream check "
+        "stops the run.",
 }
 
 
