@@ -143,12 +143,9 @@ and the descriptor travels with the memory to the slot registers. The check
 stage drops the memory as SKIPPED with a ``weight_skip`` pulse when its
 weight alone is above BUDGET. Otherwise
 it reads the memory's RRF word, and the spares left are the descriptor's
-spares minus the valid spares of the word (zero at least). Interface
-specification 10.1 subtracts only the descriptor's spares that are valid, so
-a word with a valid field beyond the descriptor's spare rows or columns
-leaves the memory fewer spares than specified and can make a repairable
-memory IRREPARABLE (known failure ``repair_from_a_start_word``). The memory
-then enters the ready queue. A word that returns to an empty queue is the queue
+spares minus those of them that the word marks valid. A valid field beyond
+the descriptor's spare rows or columns is not counted, as in the spare use
+table of the RRF. The memory then enters the ready queue. A word that returns to an empty queue is the queue
 head in the same cycle.
 
 The slot stage starts the queue head when a slot is free and the weight in

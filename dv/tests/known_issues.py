@@ -8,14 +8,6 @@ the coverage report accepts its failed runs."""
 import pytest
 
 KNOWN_FAILURES = {
-    "rrf_cmd_absent_collar":
-        "The repair register file takes the low bits of RRF_ADDR, so with fewer "
-        "than 256 collars an RRF_CMD write of a word with no valid spare to an "
-        "absent collar overwrites the word of a present one, and a read returns it.",
-    "repair_from_a_start_word":
-        "Valid fields of a repair register file word beyond the descriptor's spare "
-        "rows or columns count against the memory's spares left, so a repairable "
-        "memory ends IRREPARABLE.",
 }
 
 

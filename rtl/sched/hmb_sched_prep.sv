@@ -204,15 +204,12 @@ module hmb_sched_prep
   logic                     ready_push;
   logic                     drop_now;
 
+  // spares used, within the descriptor's own spares
   always_comb begin
-    rows_used = '0;
-    cols_used = '0;
-    for (int spare = 0; spare < SPARE_ROWS; spare++) begin
-      rows_used = rows_used + SPARE_CNT_W'(rrf_rdata.row[spare].valid);
-    end
-    for (int spare = 0; spare < SPARE_COLS; spare++) begin
-      cols_used = cols_used + SPARE_CNT_W'(rrf_rdata.col[spare].valid);
-    end
+    spare_use_t used;
+    used      = spare_use_of(rrf_rdata, flight[1].rows, flight[1].cols);
+    rows_used = used.rows;
+    cols_used = used.cols;
   end
 
   assign return_push      = rrf_rvalid && flight_valid[1] && !flight_killed[1] && !discard;
