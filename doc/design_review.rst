@@ -204,3 +204,33 @@ The findings are listed in the table below.
      - Low
      - The checker reads the scheduler's own stop, and interface specification 15.2 now states that a RESUME completing in either of the two cycles before the first STATUS read with STOPPED set is taken.
      - ``test_busy_edges`` (``resume_two_before_stopped``, ``resume_one_before_stopped``, ``resume_at_the_stop_edges``).
+   * - R-36
+     - In a build with fewer than 256 collars, an RRF_CMD write of a word with no valid spare to a collar ID at or above the collar count passed the range check, because an absent collar's descriptor has zero size and only valid spares are checked. The file took the low bits of the ID, so the write cleared the word of a present collar (collar 2 for ID 0x12 in the test build), and the next LOAD removed its repair. A read of the absent ID returned that collar's word.
+     - High
+     - An RRF_CMD read or write whose RRF_ADDR is at or above the collar count is refused with ERROR.CMD and raises no file request, and a refused read clears RRF_DATA and RRF_FLAGS (interface specification 4.2 and 11.1). The checker ``a_rrf_req_present`` asserts that no file request names an absent collar, and ``a_rrf_write_in_memory`` now treats an absent ID as having no memory.
+     - ``test_limits[rrf_cmd_absent_collar]``.
+   * - R-37
+     - The first batch closed at the first candidate whose weight did not fit, also at a memory whose own weight is above BUDGET and which the run skips. The memories behind it then started from the queue, one cycle later per skipped memory. With BUDGET = 25, collars 3, 6 and 7 skipped and collar 11 enabled, March C on collar 11 started with an overhead of 18 cycles against the 16 of interface specification 6.5.
+     - Medium
+     - Each collar compares its constant descriptor weight with BUDGET ahead of the batch count, so a memory over BUDGET takes no place in the first batch and does not close it (interface specification 6.5). The checker ``a_batch_closed_by_budget`` asserts that a batch with a slot left is closed only by a memory that does not fit beside it.
+     - ``test_limits`` (``first_start_after_three_skips``, ``first_start_after_skip``).
+   * - R-38
+     - An ABORT taken in the cycle in which a memory's report was taken marked the memory as aborted from the status before the report. The report still updated the result counter, and the abort then set the memory NOT_TESTED, so CNT_PASS read 1 with no memory PASS. A REPAIR left CNT_REPAIR one high in the same way.
+     - Medium
+     - The abort marks only the memories still testing after the report of its cycle, so such a memory keeps its result and is counted (interface specification 5.5).
+     - ``test_limits[abort_at_report]``.
+   * - R-39
+     - A valid field of a repair register file word beyond the descriptor's spare rows or columns, which only an RRF_CMD write can set, was counted as a used spare by the spare use table and by the scheduler's queue stream. A memory with two spare rows and two spare IOs and valid fields in spares 2 and 3 of each kind had no spare left, so a repairable memory ended IRREPARABLE.
+     - Medium
+     - The spare use table and the queue stream count only the fields below the descriptor's spare counts, as the chain image and the fuse records do, and interface specification 10.1 states it.
+     - ``test_spec_probes[repair_from_a_start_word]``, ``test_spec_probes[fuse_prog_beyond_spare_counts]``.
+   * - R-40
+     - The scheduler's batch wait flag outlived a TEST that started no memory when the command was taken while the batch pick restarted after an RRF_CMD access, and ``a_batch_wait_bound`` fired for a TEST 3 or 4 cycles after the access with nothing enabled. The flag, left set after the command ended, could also let a batch start while idle.
+     - Low
+     - The wait is held only while the run is in progress, and the bound of ``a_batch_wait_bound`` is five cycles, one more than the pick, because a pick that finds no memory ends the wait through the registered flag.
+     - ``test_spec_probes`` (``rrf_write_before_empty_run``, ``rrf_write_right_before_repair``).
+   * - R-41
+     - Two checkers could not fail. ``a_busy_status`` compared two identical expressions of the busy flag, and ``a_no_shift_when_idle`` held by construction.
+     - Low
+     - ``a_busy_status`` checks that the BUSY bit returned by every STATUS read on either port equals the ``busy`` pin in the cycle of the read, and ``a_no_shift_when_idle`` checks that every chain shift follows a load start and stays below the chain's length since that start.
+     - Runs on copies with one-line faults, outside the repository: ``status_word[STAT_BUSY] = cmd_open`` fired ``a_busy_status`` in ``test_busy_edges``, and one extra shift after each load fired ``a_no_shift_when_idle`` in ``test_chain_remap``.

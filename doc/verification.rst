@@ -1775,6 +1775,59 @@ The cases are listed below.
        the stop point, ERROR.CMD stays clear, and the run is then checked to
        its end as above.
 
+4.19 Specification probes and limits
+------------------------------------
+
+``test_spec_probes.py`` and ``test_limits.py`` were written from the
+interface specification and the top-level ports alone, each case on one
+rule that no earlier test checked. Both run on the test build's model and
+take their expected values from the specification and the reference model.
+Their cases are listed below.
+
+.. list-table:: Specification probes and limit cases
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Checks
+   * - ``unmapped_and_read_only``
+     - PSLVERR on every unmapped word and on writes to read-only registers,
+       with no register change, no command and no BUSY (4.1, 4.2).
+   * - ``clk_reset_restores_registers``
+     - Every register, the microcode store, the file, the fail log and the
+       collar images at their reset values after ``rst_n`` alone (3, 4.2).
+   * - ``refused_program_changes_nothing``
+     - TEST, REPAIR and DIAG refused by the microcode rule change no status,
+       counter, log, word or image (7.2, 5.1).
+   * - ``nothing_to_start``, ``repair_with_nothing_repaired``
+     - Runs with nothing enabled, every memory over BUDGET, or no memory
+       repaired end with IRQ.DONE, correct counters and RUN_CYCLES and no
+       file write or chain load (5.1 to 5.3).
+   * - ``irq_pin_and_clear_bits``, ``access_while_busy``
+     - The ``irq`` pin, write-one-to-clear bits on strobed bytes only, and
+       the registers served and refused while BUSY (2, 4.1, 4.2, 15.3).
+   * - ``repair_from_a_start_word``
+     - New spares on the lowest free indexes around valid ones, and valid
+       fields beyond the descriptor's spare counts leaving every spare of the
+       memory free (10.1, 10.3), against the model.
+   * - ``rrf_write_right_before_repair``, ``rrf_write_before_empty_run``
+     - An RRF_CMD write 3 to 10 cycles before REPAIR or TEST, with and
+       without enabled memories: spares left from the new word and a start
+       overhead of at most 16 cycles (6.5, 11.1).
+   * - ``fuse_prog_beyond_spare_counts``
+     - FUSE_PROG programs only the memory's own spares and FUSE_SENSE merges
+       into the present file (12.3, 12.4).
+   * - ``rrf_cmd_absent_collar``
+     - RRF_CMD read and write with RRF_ADDR at or above the collar count are
+       refused with ERROR.CMD and leave every word unchanged (4.2, 11.1).
+   * - ``first_start_after_skip``, ``first_start_after_three_skips``
+     - Memories skipped for their weight take no place in the first batch,
+       so the memory behind them starts within 16 cycles (5.2, 6.5).
+   * - ``abort_at_report``
+     - ABORT completing in each cycle around a memory's report, with every
+       result counter equal to the number of memories in its status (4.2,
+       5.5).
+
 5. Invariants
 =============
 
