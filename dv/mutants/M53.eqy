@@ -17,7 +17,7 @@ memory
 # The walk state, the request, the write enable and the port ownership stay
 # unmatched, so that the request and write enable left by the write state are
 # judged only in the states that own the port. They can differ outside those
-# states for any number of cycles, so the last strategy is PDR.
+# states for any number of cycles, so the proof is PDR.
 [match *]
 gold-nomatch *walk_state
 gold-nomatch walking
@@ -34,14 +34,9 @@ gate-nomatch *u_walk.port_own
 gate-nomatch *u_walk.rrf_req
 gate-nomatch *u_walk.rrf_we
 
-[strategy sat]
-use sat
-depth 4
-
-[strategy sby]
-use sby
-depth 4
-engine smtbmc yices
+# one partition for the whole walker
+[collect *]
+group *
 
 [strategy pdr]
 use sby
