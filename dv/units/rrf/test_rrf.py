@@ -1436,7 +1436,7 @@ def test_rrf_ram_macros():
 @pytest.mark.parametrize("latency", SENSE_LATENCIES)
 def test_rrf_sense_latency(latency):
     plusargs = ["+verilator+rand+reset+2", "+verilator+seed+1", "+EFUSE_SENSE_LAT=%d" % latency]
-    _run("unit_rrf", 2, ["sense_latency"], "sense_latency_%d" % latency, plusargs)
+    _run("unit_rrf", 2, ["sense_latency"], "sense_latency_%d" % latency, plusargs=plusargs)
 
 
 # =============================================================================
