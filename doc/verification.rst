@@ -43,11 +43,7 @@ The builds used are listed below.
        ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``,
        ``test_chain_timing.py``, ``test_pause.py``, ``test_small_memory.py``,
        ``test_status_timing.py``, ``test_commands.py``, ``test_microcode.py``,
-       ``test_must_repair.py``, ``test_mutant_kills.py``
-   * - test, ``FUSE_EN`` = ``TAP_EN`` = 0
-     - ``rtl/hmb_test.f``
-     - 16, one per collar
-     - ``test_diag.py``
+       ``test_must_repair.py``, ``test_mutant_kills.py``, ``test_diag.py``
    * - test, every option 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
@@ -355,9 +351,9 @@ listed below.
 4.5 Other top-level files
 -------------------------
 
-The diagnosis tests of ``test_diag.py`` run on the test build without the
-fuse controller and the TAP. They compare the fail log, the stops and the
-SRAM-port sequence with ``hmb_model.diag``, and are listed below.
+The diagnosis tests of ``test_diag.py`` run on the test build. They compare
+the fail log, the stops and the SRAM-port sequence with ``hmb_model.diag``,
+and are listed below.
 
 .. list-table:: Diagnosis tests
    :header-rows: 1
@@ -2246,7 +2242,7 @@ took 376 s of CPU time when run one at a time (``lint-verilator`` 12 s to
 ``make test`` wrote with ``verilator_coverage`` and reports line, branch and
 cover point coverage. It builds and runs nothing, so it must follow a full
 ``make test``. The data comes from the regression models of section 1 (the
-test, diagnosis, options-off and load builds), which carry line coverage
+test, options-off and load builds), which carry line coverage
 and user cover points (section 9.1). Unit benches are not counted. Only files
 under ``rtl/`` are counted, and a file counts in every build that compiles
 it, so an option-off generate branch counts only through the option-off

@@ -717,16 +717,16 @@ TESTS = [
 ]
 ABSENT_TESTS = ["fail_log_absent"]
 
-SOURCES = ["dv/tb/hmb_tb_pkg.sv", "dv/tb/hmb_sram_model.sv", "dv/tb/hmb_efuse_model.sv",
-           "dv/tb/hmb_tb_top.sv"]
-FILE_LISTS = ["rtl/hmb_test.f", "rtl/hmb_sva.f"]
+SOURCES = hmb_env.TOP_SOURCES
+ABSENT_NAME = "top_diag_absent"
+ABSENT_FILE_LISTS = ["rtl/hmb_test.f", "rtl/hmb_sva.f"]
 
 
-def parameters(fail_log):
-    """Options of the testbench top that it declares. The fuse controller and
-    the TAP are left out, so that these tests depend on the fail log only."""
+def absent_parameters():
+    """Options of the testbench top that it declares, every one left out, so
+    that the build has no fail log and shares the options-off model."""
     header = (hmb_env.ROOT / SOURCES[-1]).read_text().split(") (")[0]
-    options = dict(FAIL_LOG_EN=fail_log, FUSE_EN=0, TAP_EN=0)
+    options = dict(FAIL_LOG_EN=0, FUSE_EN=0, TAP_EN=0)
     return {name: value for name, value in options.items()
             if re.search(r"\b%s\b" % name, header)}
 
@@ -737,21 +737,25 @@ def selected(request, function):
             and hasattr(item, "callspec")]
 
 
-def run_build(name, fail_log, cases):
-    hmb_env.sim_build(name, "hmb_tb_top", SOURCES, FILE_LISTS, parameters(fail_log))
+def run_build(name, file_lists, parameters, cases):
+    if not cases:
+        return {}
+    hmb_env.sim_build(name, "hmb_tb_top", SOURCES, file_lists, parameters)
     seed = int(os.environ.get("HMB_SEED", "1"))
     return hmb_env.sim_run_many(name, "hmb_tb_top", "test_diag", cases, seed)
 
 
+# The fail log cases share the test build's model.
 @pytest.fixture(scope="module")
 def results(request):
-    """Build with the fail log once and run the selected cases in parallel."""
-    return run_build("top_diag", 1, selected(request, "test_diag"))
+    return run_build(hmb_env.TOP_NAME, hmb_env.TOP_FILE_LISTS, None,
+                     selected(request, "test_diag"))
 
 
 @pytest.fixture(scope="module")
 def absent_results(request):
-    return run_build("top_diag_absent", 0, selected(request, "test_diag_absent"))
+    return run_build(ABSENT_NAME, ABSENT_FILE_LISTS, absent_parameters(),
+                     selected(request, "test_diag_absent"))
 
 
 def check_result(name, results, testcase):
@@ -763,9 +767,9 @@ def check_result(name, results, testcase):
 
 @pytest.mark.parametrize("testcase", TESTS)
 def test_diag(results, testcase):
-    check_result("top_diag", results, testcase)
+    check_result(hmb_env.TOP_NAME, results, testcase)
 
 
 @pytest.mark.parametrize("testcase", ABSENT_TESTS)
 def test_diag_absent(absent_results, testcase):
-    check_result("top_diag_absent", absent_results, testcase)
+    check_result(ABSENT_NAME, absent_results, testcase)
