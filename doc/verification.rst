@@ -1751,7 +1751,7 @@ The cases are listed below.
      - CTRL.ABORT_STOP changed at ``t0 + 1500`` in a REPAIR of collars 5 and
        6, between their early aborts. Each memory follows the value in force
        when its own early abort is detected.
-   * - ``unknown_opcodes``
+   * - ``unknown_opcodes_in_states``
      - Opcodes 10 to 15 while idle hold ``busy`` in ``t0`` alone, set
        ERROR.CMD by the read taken in ``t0 + 2`` and leave ``irq`` low.
        Written 20 cycles into a TEST, each sets ERROR.CMD by the read taken

@@ -983,7 +983,7 @@ async def abort_stop_per_memory(dut):
 # 7 Unknown opcodes while idle and while busy
 # =============================================================================
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
-async def unknown_opcodes(dut):
+async def unknown_opcodes_in_states(dut):
     """Opcodes 10 to 15, which name no command. While idle each is passed
     on and refused: busy high in the write cycle t0 alone, ERROR.CMD set in
     the ERROR read taken in t0 + 2, no OP, and no IRQ.DONE, so irq stays
@@ -1058,7 +1058,7 @@ async def unknown_opcodes(dut):
     await env.write(REG["ERROR"], 0x1F)
     assert not failures, "\n".join(failures[:20])
     await final_checks(env)
-    hmb_env.export_coverage("unknown_opcodes")
+    hmb_env.export_coverage("unknown_opcodes_in_states")
 
 
 # =============================================================================
@@ -1343,7 +1343,7 @@ TESTS = [
     "idle_commands_change_nothing",
     "abort_at_the_end",
     "abort_stop_per_memory",
-    "unknown_opcodes",
+    "unknown_opcodes_in_states",
     "resume_at_the_stop_edges",
     "resume_two_before_stopped",
     "resume_one_before_stopped",
