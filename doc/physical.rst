@@ -105,11 +105,15 @@ the same on both. ``make pnr-netlists`` runs the synthesis step of
 ``make pnr`` for every unit in ``PNR_UNIT`` on two cores and writes to
 ``netlists.txt`` in the layout folder a line per unit with the first 16
 digits of the SHA-256 checksum of its ``1_2_yosys.v`` without the attribute
-lines, which carry source line numbers, and the count of its cell lines. For
-this release it was run on this release's tree and on the two earlier trees
-on which RA1 slice 0, RA2, the sequencer, the scheduler, the repair register
-file, the fuse controller, the distribution, the fail log and the collars
-were laid out, and each of those 24 units gave the same line on both trees.
+lines, which carry source line numbers, and the count of its cell lines. It
+was run on the first release candidate (commit 295c0da) and on the two
+earlier trees on which RA1 slice 0, RA2, the sequencer, the scheduler, the
+repair register file, the fuse controller, the distribution, the fail log
+and the collars were laid out, and each of those 24 units gave the same line
+on both trees. After the fixes of design review R-36 to R-40 the scheduler,
+the access unit and the repair register file were laid out again, and the
+other 23 units (the test bus among them) gave the same line on this tree as
+on commit 295c0da.
 
 In the run on this release's RA1 RTL the two netlists were identical byte for byte.
 Both have 28,115 cells, of which 3,149 are flops, with the same counts for
@@ -117,7 +121,7 @@ each of the 50 cell types and the same 13 ports. eqy proved all 4,038
 partitions equivalent. The run took 39 minutes, of which the proof took 34,
 and its processes together peaked at about 1.4 GB.
 That run was on an earlier tree, on which ``make pnr-netlists`` gave
-``ra1_1`` the same line as on this release's tree, and the same checksum as
+``ra1_1`` the same line as on commit 295c0da, and the same checksum as
 ``ra1_0``.
 
 3. Constraints

@@ -8,18 +8,21 @@ while the march runs, searches the remaining faults exhaustively in a shared
 RA2 solver, keeps the repair in a repair register file and shifts it into the
 collars over four serial chains with a CRC check.
 
-This tree is the candidate for release 1.0, and its ID register already
-reads 0x484D4210 and its TAP IDCODE 0x1484D001 (interface specification 4.2
-and 16.1). It holds the RTL of every feature listed below, the interface
-specification and design notes in `doc/`, the register header
+This tree is the second candidate for release 1.0, and its ID register
+already reads 0x484D4210 and its TAP IDCODE 0x1484D001 (interface
+specification 4.2 and 16.1). It holds the RTL of every feature listed below,
+the interface specification and design notes in `doc/`, the register header
 `sw/hmb_regs.h`, the testbench with its reference model, and the synthesis
-and layout scripts. Lint, elaboration, the formal proofs, the regression
-with coverage and the mutant table, the synthesis of both builds, the
-gate-level test, `make test-load` and `make soak` ran on its RTL, and every
-unit of the pnr build was laid out on it or on a tree that gives the same
-netlist for that unit (Place and Route below). It is not yet called release
-1.0, because CI has not been shown to end within 90 minutes on two CPUs
-(known issues).
+and layout scripts. Tests written from the specification alone found four
+faults in the first candidate (commit 295c0da), which this tree fixes in the
+access unit, the repair register file and the scheduler (design review R-36
+to R-39). Lint, elaboration, the formal proofs, the regression with coverage
+and the mutant rows ran on this tree in CI, and every unit of the pnr build
+was laid out on its RTL or on a tree that gives the same netlist for that
+unit (Place and Route below). The synthesis of both builds, the gate-level
+test, `make test-load` and `make soak` ran on the RTL of the first
+candidate and have not run again since the fixes, so this tree is not yet
+called release 1.0 (known issues).
 Every figure below names the make target that measured it, and a figure
 taken on an earlier tree says so.
 
@@ -146,9 +149,9 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 
 The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The `make test` figures come from
-the clean-clone `.ci/run` of the verification results below, with the RTL of
-this release. The `make test-load` figures come from its run on the RTL of
-this release (5 passed in 971 s with two jobs, model build included, on a
+the clean-clone `.ci/run` of the first release candidate (commit 295c0da),
+whose limits the regression of this tree checks again. The `make test-load`
+figures come from its run on the RTL of that commit (5 passed in 971 s with two jobs, model build included, on a
 machine shared with synthesis and tests).
 
 | Target | Requirement | Measured | Make target |
@@ -187,7 +190,7 @@ rows, each run by `make mutants` from one mutated copy in which every row sits
 behind a runtime selector, so that each test model is built once. In the CI
 run above it killed 72 rows, proved 12 equivalent with eqy and left M35 as the
 only waived row, with no row open or without a verdict. Rows M88 to M92 were
-drawn on the lines that this release changed in the RA1 halt, the
+drawn on the lines that the first candidate changed in the RA1 halt, the
 scheduler's status, the controller's BUSY join and the register file.
 
 `make -j8 soak` ran the random regression on seeds 101 to 132 on the RTL
@@ -216,7 +219,7 @@ mapping, and the per-unit figures come from the same netlist. The netlist is
 timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
-pnr half of `make synth`) on the RTL of this release, on a machine shared
+pnr half of `make synth`) on the RTL of the first candidate (commit 295c0da), on a machine shared
 with the full build's synthesis, layout runs and tests.
 
 | Figure | pnr build (16 collars, 2 slots) |
@@ -256,7 +259,8 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
-(256 collars, 8 slots) whole on the RTL of this release and timed it whole,
+(256 collars, 8 slots) whole on the RTL of the first candidate (commit
+295c0da) and timed it whole,
 beside the pnr build's synthesis, two unit layouts and tests. Before
 placement the clocks are ideal, so `syn/timing.tcl` replaces the SDC's input
 delays with the same setup check as a maximum delay from each port, because
@@ -304,7 +308,7 @@ registers stay at full width (the known issues).
 
 `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full` synthesizes and times
 one layout unit of the full build alone. Run on an earlier tree with the
-test bus RTL of this release, it gave 318,172 cells, 130,952 flops and
+test bus RTL of this tree, it gave 318,172 cells, 130,952 flops and
 69,453 um2 in 2,206 s of synthesis, where the test bus RTL before it was
 sized to its collars gave 462,130 cells, 140,272 flops and 88,997 um2. The
 timing step on that earlier netlist took 4,951 s with the SDC's input delays
@@ -340,23 +344,25 @@ RA1 halt and the scheduler's status and CTRL.ABORT_STOP leave their units
 from flops, so they cross no unit from port to port. The signoff reports each unit's worst path from an input to
 an output at both corners, or none where the unit has no such path.
 
-Every unit in the table below was laid out with this release's SDC and flow
-configuration. The test bus and the access unit ran on this release's RTL,
-before one connection of the scheduler's bound checker was changed, which
-synthesis does not read. The other units ran on two earlier trees with the
-same SDC, whose RTL
-differs from this release's only in the access unit, the run interface, the
-top-level controller and the value of the ID constant in the package, and
-whose flow configuration lacks only the test bus's utilization line.
+Every unit in the table below was laid out with this tree's SDC and flow
+configuration. The scheduler, the access unit and the repair register file,
+whose RTL changed after the first release candidate (commit 295c0da), were
+laid out again on this tree's RTL, three at a time with 2 cores each beside
+the CI run on two CPUs. The test bus ran on the RTL of commit 295c0da, and the
+other units on two earlier trees with the same SDC, whose RTL differs from
+that commit's only in the access unit, the run interface, the top-level
+controller and the value of the ID constant in the package, and whose flow
+configuration lacks only the test bus's utilization line.
 `make pnr-netlists` synthesizes each unit as `make pnr` does and gives the
 checksum of its netlist without the attribute lines, which carry source line
-numbers. For each of those 24 units (RA1 slice 0, RA2, the sequencer, the
-scheduler, the repair register file, the fuse controller, the distribution,
-the fail log and the 16 collars) it gave the same checksum and cell count on
-this release's tree as on the tree of its layout, so each layout stands for
-this release. Each large unit (RA1, RA2, the sequencer) was routed alone
-with `PNR_CORES=8`, beside small units with 2 cores and tests of at most a
-few GB. The small units ran one or two at a time with 2 or 3 cores.
+numbers. For each of the 23 other units (RA1 slice 0, RA2,
+the sequencer, the test bus, the fuse controller, the distribution, the
+fail log and the 16 collars) it gave the same checksum and cell count on this
+tree as on commit 295c0da, and for each but the test bus the same on that
+commit as on the tree of its layout, so each layout stands for this tree. Each large unit (RA1, RA2, the sequencer) was
+routed alone with `PNR_CORES=8`, beside small units with 2 cores and tests
+of at most a few GB. The small units ran one or two at a time with 2 or 3
+cores, apart from the three laid out on this tree.
 
 Every unit below reached the end of the flow in `make pnr` (figures from
 `syn/pnr_report.py`) with every net routed, no router DRC violation and no
@@ -371,9 +377,9 @@ step are in `doc/physical.rst`, section 6.
 | RA2 | 23,073, 0 | 0 | +125.5 ps, 0.0 | +45.4 ps, 0.0 | +125.5 ps, `fault_state[1774]` to `slot_released[0]` | +407.7 ps, `fault_state[1774]` to `slot_released[0]` | 30.5% | 22,022 | 0:32:26, 9.7 GB |
 | sequencer, generators | 26,811, 0 | 0 | +252.6 ps, 0.0 | +20.5 ps, 0.0 | none | none | 41.0% | 26,662 | 0:37:39, 10.7 GB |
 | test bus | 6,811, 0 | 0 | +842.1 ps, 0.0 | +22.4 ps, 0.0 | none | none | 22.0% | 6,556 | 0:38:15, 4.8 GB |
-| scheduler | 7,968, 0 | 0 | +90.7 ps, 0.0 | +25.5 ps, 0.0 | +90.7 ps, `run_budget[7]` to `rrf_req` | +374.9 ps, `run_budget[7]` to `rrf_req` | 41.4% | 7,813 | 0:23:30, 2.9 GB |
-| access | 5,789, 0 | 0 | +87.7 ps, 0.0 | +30.8 ps, 0.0 | +87.7 ps, `rst_n` to `pready` | +206.7 ps, `rst_n` to `pready` | 22.0% | 5,249 | 0:28:36, 3.1 GB |
-| repair register file | 4,113, 0 | 0 | +164.0 ps, 0.0 | +29.9 ps, 0.0 | +164.0 ps, `req[4]` to `gnt[3]` | +410.8 ps, `req[4]` to `gnt[2]` | 47.0% | 3,295 | 0:20:02, 2.0 GB |
+| scheduler | 8,115, 0 | 0 | +55.1 ps, 0.0 | +28.9 ps, 0.0 | +55.1 ps, `run_budget[7]` to `rrf_req` | +362.2 ps, `run_budget[7]` to `rrf_req` | 41.4% | 7,958 | 0:29:31, 5.3 GB |
+| access | 5,897, 0 | 0 | +92.3 ps, 0.0 | +31.7 ps, 0.0 | +92.3 ps, `rst_n` to `pready` | +201.6 ps, `rst_n` to `pready` | 21.7% | 5,364 | 0:27:28, 3.1 GB |
+| repair register file | 4,385, 0 | 0 | +117.8 ps, 0.0 | +30.2 ps, 0.0 | +117.8 ps, `req[1]` to `gnt[4]` | +391.2 ps, `req[1]` to `gnt[4]` | 47.6% | 3,570 | 0:23:48, 2.0 GB |
 | fuse | 6,220, 0 | 0 | +119.3 ps, 0.0 | +31.1 ps, 0.0 | +119.3 ps, `rst_n` to `efuse_prog` | +222.0 ps, `rst_n` to `efuse_prog` | 41.9% | 6,168 | 0:27:16, 2.7 GB |
 | fail log | 2,275, 0 | 0 | +982.1 ps, 0.0 | +29.2 ps, 0.0 | none | none | 44.7% | 1,893 | 0:12:48, 1.7 GB |
 | distribution | 6,832, 0 | 0 | +806.6 ps, 0.0 | +46.8 ps, 0.0 | none | none | 40.7% | 6,907 | 0:13:47, 2.8 GB |
@@ -400,13 +406,13 @@ equal cell counts by type, equal ports, an identical netlist once every name
 but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
 section 2), so the layout of slice 0 stands for slice 1. That run was on an
 earlier tree, and `make pnr-netlists` gave slice 1 the same checksum there as
-on this release's tree, the same as slice 0's.
+on commit 295c0da, the same as slice 0's.
 
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. On this release's netlist it passed in 96 s (18 s to build,
+starting at X. On the netlist of the first candidate (commit 295c0da) it passed in 96 s (18 s to build,
 78 s to simulate): power-on ended 306 cycles after reset, and the test ran
 1,677 cycles (reset, fuse sense and load, a March C with a stuck-at fault
 and a repair on two collars of different distances and read latencies, with
@@ -420,7 +426,7 @@ submodule pin of the hierarchical netlist and does not run on it.
 
 Each line gives an open item and its reason. A failing test case is listed
 in `dv/tests/known_issues.py`, run in every `make test` and reported there as
-an expected failure. No case is listed in this release.
+an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
 - CI on two CPUs is not shown to end within 90 minutes, so this tree is not yet release 1.0. The clean-clone `bash .ci/run` of this tree took 1,789 s on 8 CPUs, 11 s inside the 30 minutes, with 12,749 s of CPU time, which on two CPUs of the same machine means at least 6,375 s. The two-CPU run was not made on this tree. The best two-CPU figure is 3,636 s, on an earlier tree with fewer tests. Bringing the CPU time down without dropping a check is the open work.
