@@ -1183,13 +1183,15 @@ The layout runs share the machine with other builds. At a load of 25 to 30 on
 eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
 wall time by the same factor. The cores column of the step table shows this.
 
-The units of this release's layout table ran as listed below, with the
+The units of the layout table ran as listed below, with the
 wall time and peak memory of each group of flow steps. ``make pnr-report``
 lists every flow step with its cores. RA1 slice 0, RA2 and the sequencer ran
 with 8 router threads, each beside small units and tests only, and the other
-units with 2 or 3 cores each, one or two at a time. The access unit and the
-test bus ran together with 3 cores each, beside synthesis and tests, at a
-load of about 13 on eight cores.
+units with 2 or 3 cores each, one or two at a time. The test bus ran with 3
+cores beside synthesis and tests, at a load of about 13 on eight cores. The
+scheduler, the access unit and the repair register file ran on this tree's
+RTL, three at a time with 2 cores each on six CPUs, beside the CI run on the
+other two and the tests of the fixes.
 
 .. list-table:: Layout run time and peak memory by step group (``make pnr``)
    :header-rows: 1
@@ -1227,21 +1229,21 @@ load of about 13 on eight cores.
      - 0:29:21, 10.7 GB
      - 0:01:05, 1.1 GB
    * - Scheduler
-     - 0:00:24, 0.3 GB
-     - 0:00:25, 0.3 GB
-     - 0:01:06, 0.5 GB
-     - 0:00:21, 0.4 GB
-     - 0:01:50, 0.6 GB
-     - 0:18:33, 2.9 GB
-     - 0:00:51, 0.5 GB
+     - 0:00:48, 0.3 GB
+     - 0:00:39, 0.3 GB
+     - 0:01:14, 0.5 GB
+     - 0:00:15, 0.4 GB
+     - 0:02:52, 0.5 GB
+     - 0:23:14, 5.3 GB
+     - 0:00:30, 0.5 GB
    * - Access
-     - 0:00:25, 0.3 GB
-     - 0:00:32, 0.3 GB
-     - 0:01:10, 0.5 GB
-     - 0:00:24, 0.4 GB
-     - 0:02:24, 0.5 GB
-     - 0:22:17, 3.1 GB
-     - 0:01:23, 0.5 GB
+     - 0:00:36, 0.3 GB
+     - 0:00:36, 0.3 GB
+     - 0:01:20, 0.5 GB
+     - 0:00:13, 0.4 GB
+     - 0:01:37, 0.5 GB
+     - 0:22:34, 3.1 GB
+     - 0:00:30, 0.5 GB
    * - Test bus
      - 0:00:17, 0.3 GB
      - 0:00:37, 0.3 GB
@@ -1251,13 +1253,13 @@ load of about 13 on eight cores.
      - 0:26:21, 4.8 GB
      - 0:01:16, 0.7 GB
    * - Repair register file
-     - 0:00:13, 0.3 GB
+     - 0:00:27, 0.3 GB
      - 0:00:43, 0.3 GB
-     - 0:01:39, 0.4 GB
-     - 0:00:31, 0.4 GB
-     - 0:01:30, 0.5 GB
-     - 0:14:54, 2.0 GB
-     - 0:00:33, 0.4 GB
+     - 0:01:16, 0.5 GB
+     - 0:00:11, 0.3 GB
+     - 0:00:48, 0.5 GB
+     - 0:19:41, 2.0 GB
+     - 0:00:42, 0.4 GB
    * - Fuse
      - 0:00:27, 0.3 GB
      - 0:00:41, 0.3 GB
