@@ -429,7 +429,10 @@ in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
-- CI on two CPUs is not shown to end within 90 minutes, so this tree is not yet release 1.0. The clean-clone `bash .ci/run` of this tree took 1,789 s on 8 CPUs, 11 s inside the 30 minutes, with 12,749 s of CPU time, which on two CPUs of the same machine means at least 6,375 s. The two-CPU run was not made on this tree. The best two-CPU figure is 3,636 s, on an earlier tree with fewer tests. Bringing the CPU time down without dropping a check is the open work.
+- This tree is not yet release 1.0. `make synth` (both builds), `make gls`, `make test-load` and `make soak` ran on the RTL of the first candidate (commit 295c0da) and have not run since the fixes of design review R-36 to R-40 changed the access unit, the repair register file and the scheduler. The full build's synthesis takes about two hours alone, so it could not run again beside the layouts and CI runs of these fixes.
+- With CTRL.ABORT_STOP set, an early abort that RA1 detects also stops a memory under DIAG, while interface specification 15.1 says that every DIAG memory runs the whole program. The specification does not yet say which one holds, and no test sets ABORT_STOP under DIAG.
+- RUN_CYCLES is a 32-bit count with no saturation, so a command longer than 2^32 cycles (about 8.9 s at 480 MHz, possible only with long pause elements) reads a wrapped value. The specification does not say what it reads then.
+- The test bus bench (`test_tbus_unit`) starts its registers at zero rather than at random values, so its short-reset case does not exercise registers left unreset.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
