@@ -150,9 +150,11 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The `make test` figures come from
 the clean-clone `.ci/run` of the first release candidate (commit 295c0da),
-whose limits the regression of this tree checks again. The `make test-load`
-figures come from its run on the RTL of that commit (5 passed in 971 s with two jobs, model build included, on a
-machine shared with synthesis and tests).
+whose limits the regression of this tree checks again. `make test-load`
+passed on this tree's RTL (5 passed in 708 s with two jobs, model build
+included, on six CPUs shared with synthesis and tests). Its first FUSE_PROG
+pulse comes from that run, and its March C pair figures from its run on the
+first candidate, whose limit the new run checks again.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -219,19 +221,19 @@ mapping, and the per-unit figures come from the same netlist. The netlist is
 timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
-pnr half of `make synth`) on the RTL of the first candidate (commit 295c0da), on a machine shared
-with the full build's synthesis, layout runs and tests.
+pnr half of `make synth`) on this tree's RTL, on six CPUs beside the CI run
+on the other two, the gate-level test, `make test-load` and `make soak`.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 144,103 |
-| Flops | 19,617 |
+| Cells | 144,318 |
+| Flops | 19,631 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 21,492 um2 |
+| Area | 21,521 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 1,933 s at 0.83 GB, timing 43 s at 0.94 GB, units 24 s at 1.32 GB |
+| Run time, peak memory | netlist 573 s at 0.87 GB, timing 39 s at 0.95 GB, units 16 s at 1.32 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The top level holds the OR gate of the `busy` port, between the
@@ -241,20 +243,20 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 
 | Unit | Cells | Flops | Area (um2) | Worst register path slack |
 |---|---|---|---|---|
-| collars | 17,981 | 2,201 | 2,414 | +1,440 ps |
+| collars | 17,987 | 2,201 | 2,416 | +1,440 ps |
 | test bus | 4,928 | 2,858 | 1,270 | +1,594 ps |
-| scheduler | 5,438 | 961 | 774 | +962 ps |
-| sequencer, generators | 25,611 | 2,741 | 3,618 | +1,143 ps |
-| RA1 slice 0 | 24,272 | 2,801 | 3,356 | +863 ps |
-| RA1 slice 1 | 24,807 | 2,801 | 3,404 | +818 ps |
-| RA2 | 22,119 | 1,863 | 2,886 | +1,128 ps |
-| repair register file | 1,080 | 255 | 427 | +1,081 ps |
-| distribution | 6,933 | 1,316 | 996 | +1,038 ps |
-| access | 4,421 | 617 | 588 | +981 ps |
-| fuse | 6,010 | 1,153 | 873 | +1,073 ps |
-| fail log | 500 | 50 | 886 | +1,382 ps |
+| scheduler | 5,536 | 977 | 795 | +942 ps |
+| sequencer, generators | 25,564 | 2,741 | 3,604 | +1,047 ps |
+| RA1 slice 0 | 24,550 | 2,801 | 3,382 | +851 ps |
+| RA1 slice 1 | 24,647 | 2,801 | 3,412 | +822 ps |
+| RA2 | 22,048 | 1,863 | 2,856 | +1,041 ps |
+| repair register file | 1,284 | 253 | 453 | +1,040 ps |
+| distribution | 6,933 | 1,316 | 996 | +1,025 ps |
+| access | 4,234 | 617 | 570 | +977 ps |
+| fuse | 6,104 | 1,153 | 881 | +1,112 ps |
+| fail log | 500 | 50 | 886 | +1,399 ps |
 | top level | 3 | 0 | 0.3 | |
-| sum | 144,103 | 19,617 | 21,492 | |
+| sum | 144,318 | 19,631 | 21,521 | |
 
 ### Full build
 
@@ -412,8 +414,8 @@ on commit 295c0da, the same as slice 0's.
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. On the netlist of the first candidate (commit 295c0da) it passed in 96 s (18 s to build,
-78 s to simulate): power-on ended 306 cycles after reset, and the test ran
+starting at X. On this tree's netlist it passed in 75 s (12 s to build,
+63 s to simulate): power-on ended 306 cycles after reset, and the test ran
 1,677 cycles (reset, fuse sense and load, a March C with a stuck-at fault
 and a repair on two collars of different distances and read latencies, with
 the RTL test's checks), with every checked output known in 1,665 of them.
