@@ -19,10 +19,11 @@ access unit, the repair register file and the scheduler (design review R-36
 to R-39). Lint, elaboration, the formal proofs, the regression with coverage
 and the mutant rows ran on this tree in CI, and every unit of the pnr build
 was laid out on its RTL or on a tree that gives the same netlist for that
-unit (Place and Route below). The synthesis of both builds, the gate-level
-test, `make test-load` and `make soak` ran on the RTL of the first
-candidate and have not run again since the fixes, so this tree is not yet
-called release 1.0 (known issues).
+unit (Place and Route below). The pnr build's synthesis, the gate-level
+test, `make test-load` and `make soak` ran on this tree's RTL. The full
+build's synthesis ran on the RTL of the first candidate and has not run
+again since the fixes, so this tree is not yet called release 1.0 (known
+issues).
 Every figure below names the make target that measured it, and a figure
 taken on an earlier tree says so.
 
@@ -195,10 +196,11 @@ only waived row, with no row open or without a verdict. Rows M88 to M92 were
 drawn on the lines that the first candidate changed in the RA1 halt, the
 scheduler's status, the controller's BUSY join and the register file.
 
-`make -j8 soak` ran the random regression on seeds 101 to 132 on the RTL
-and tests of this tree, eight seeds at a time with nothing else running:
-all 32 passed, 76 to 366 s each, in 14 minutes with the model build. A
-first run on the same RTL failed seeds 105, 113, 116 and 129 in the
+`make -j3 soak` ran the random regression on seeds 101 to 132 on the RTL
+and tests of this tree, three seeds at a time on six CPUs beside the CI run
+on the other two and the pnr synthesis: all 32 passed, 41 to 215 s each, in
+18 minutes with the model build. On the first candidate's RTL a first run
+failed seeds 105, 113, 116 and 129 in the
 testbench. Its DIAG runner took STOPPED, read in the cycles after an ABORT
 that met a stop, as a new stop, and read the fail log, which the register
 file rightly refused (interface specification 15.3), or resumed a command
@@ -431,7 +433,7 @@ in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
-- This tree is not yet release 1.0. `make synth` (both builds), `make gls`, `make test-load` and `make soak` ran on the RTL of the first candidate (commit 295c0da) and have not run since the fixes of design review R-36 to R-40 changed the access unit, the repair register file and the scheduler. The full build's synthesis takes about two hours alone, so it could not run again beside the layouts and CI runs of these fixes.
+- This tree is not yet release 1.0. `make synth-full` (the full build's half of `make synth`) ran on the RTL of the first candidate (commit 295c0da) and has not run since the fixes of design review R-36 to R-40 changed the access unit, the repair register file and the scheduler, which the full build contains. It takes one to two hours alone at up to 8 GB, so it could not run beside the layouts and CI runs of these fixes. Its figures below are the first candidate's.
 - With CTRL.ABORT_STOP set, an early abort that RA1 detects also stops a memory under DIAG, while interface specification 15.1 says that every DIAG memory runs the whole program. The specification does not yet say which one holds, and no test sets ABORT_STOP under DIAG.
 - RUN_CYCLES is a 32-bit count with no saturation, so a command longer than 2^32 cycles (about 8.9 s at 480 MHz, possible only with long pause elements) reads a wrapped value. The specification does not say what it reads then.
 - The test bus bench (`test_tbus_unit`) starts its registers at zero rather than at random values, so its short-reset case does not exercise registers left unreset.
