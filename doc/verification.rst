@@ -2207,23 +2207,25 @@ At its end ``.ci/run`` prints the exit status and time of every target, its
 wall time, the CPUs it saw and the CPU time of every process it waited for.
 Every target is stopped after 90 minutes.
 
-A clean-clone run of this release with an empty HOME took 1,789 s on an
-8-CPU machine with nothing else running, with 12,749 s of CPU time (lint
-244 s, elab 519 s, formal 92 s, test 1,672 s, coverage 78 s after test,
-mutants 1,347 s), and passed all 321 checks. On two CPUs of the same machine
-that CPU time means at least 6,375 s, which is over the 90 minutes, and the
-two-CPU run was not made on this release's tree. A clean-clone run of the
-release before this one took 933 s on 8 CPUs with 5,924 s of CPU time, on a
-machine that also ran other builds, so this release's tests and mutant rows
-do not account for the whole difference. A
+A clean-clone run of this tree with an empty HOME on two CPUs of an 8-core
+machine (``taskset -c 0,1``) took 2,778 s with 5,483 s of CPU time (lint
+338 s, elab 557 s and formal 38 s in series, test 2,712 s, coverage 49 s,
+mutants-kills 1,430 s) and passed all 337 checks, while the other six CPUs
+ran layouts, synthesis and tests. A second clean-clone run, on all eight CPUs
+with nothing else running, took 852 s with 5,705 s of CPU time (lint 212 s,
+elab 277 s, formal 62 s, test 778 s, coverage 47 s, mutants-kills 381 s) and
+passed the same 337 checks. Before the mutant target was
+limited to the rows with a kill on record, a clean-clone run of the first
+release candidate took 973 s on 8 CPUs of the same machine with 6,709 s of
+CPU time, of which the eqy proofs of the survivors took about 580 s. The
+same tree had taken 1,789 s with 12,749 s of CPU time on an 8-CPU machine
+of another kind, so CPU times from different machines differ by about a
+factor of two. A
 clean-clone run with an empty HOME on two CPUs (``taskset -c 0,1``,
-``HMB_JOBS=2``, ``nice -n 10``) took 3,636 s with 6,212 s of CPU time (lint
+``HMB_JOBS=2``, ``nice -n 10``) of an earlier tree took 3,636 s with 6,212 s of CPU time (lint
 610 s, elab 628 s and formal 45 s in series, test 3,572 s, coverage 30 s,
-mutants 3,227 s) and passed all 275 checks of its tree, on a machine shared
-with other builds at a load average of 11 to 22. That tree had the changes
-of section 9.4 but not yet the pause, small-memory, status timing and
-command edge tests, the random regression's new stimulus or mutant rows M72
-to M92. An older release's clean-clone run on two CPUs (``taskset -c
+mutants 3,227 s) and passed all 275 checks, on a machine shared
+with other builds at a load average of 11 to 22. An older release's clean-clone run on two CPUs (``taskset -c
 0,1``) took 4,659 s with 9,189 s of CPU time (lint 538 s, elab 697 s and
 formal 53 s in series, test 4,598 s, coverage 41 s, mutants 3,491 s).
 

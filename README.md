@@ -168,31 +168,41 @@ first candidate, whose limit the new run checks again.
 
 ## Verification Results
 
-The checks below ran in one `.ci/run` on a clean clone of this release with
-an empty HOME, on an 8-core machine with nothing else running.
+The checks below ran in one `.ci/run` on a clean clone of this tree
+(commit dc95176, whose tests and RTL are this tree's) with an empty HOME,
+restricted to two CPUs (`taskset -c 0,1`) of an 8-core machine. The other
+six CPUs ran the three unit layouts, the pnr synthesis, `make test-load`
+and `make soak` of this tree meanwhile.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 244 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 519 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 92 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 314 pass, no known failure, 1,672 s | `make test` |
-| Line and branch coverage from the regression's own models | 99.1% of lines (3,031 of 3,057), 98.2% of branch arms (1,643 of 1,673) merged per source line, 42 lines excluded with their reasons; every cover point bin hit | `make coverage` |
-| Mutants, the whole table | 85 rows: 72 killed, 12 proved equivalent by eqy, 1 waived, none open, 1,347 s | `make mutants` |
-| CI wall time, all six targets in parallel | 1,789 s (CPU time 12,749 s), 321 passed | `bash .ci/run` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 338 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 557 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 38 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 330 pass, no known failure, 2,712 s | `make test` |
+| Line and branch coverage from the regression's own models | 99.2% of lines (3,033 of 3,059), 98.2% of branch arms (1,647 of 1,677) merged per source line, 42 lines excluded with their reasons; every cover point bin hit | `make coverage` |
+| Mutants with a kill on record | 71 rows, all killed, 1,430 s | `make mutants-kills` |
+| CI wall time on two CPUs, all six targets | 2,778 s (CPU time 5,483 s), 337 passed | `bash .ci/run` |
 
-The run used 12,749 s of CPU time, so on two CPUs of the same machine it
-would take at least 6,375 s, over the 90 minutes that CI may take on two
-CPUs. The two-CPU run was not made on this release's tree (known issues).
-The last two-CPU run, on an earlier tree with fewer tests and mutant rows,
-took 3,636 s with 6,212 s of CPU time
-(`doc/verification.rst`, section 9.3).
+A second clean-clone run with an empty HOME (commit 714c893, which differs
+from dc95176 in documents only), on all eight CPUs of the same machine with
+nothing else running, passed the same 337 checks in 852 s with 5,705 s of
+CPU time (lint 212 s, elab 277 s, formal 62 s, test 778 s, coverage 47 s,
+`make mutants-kills` 381 s). The same tree with the whole mutant table in
+CI, on an 8-CPU machine of another kind, had used 12,749 s of CPU time, so a
+two-CPU run on such a machine would take about twice the time above, close
+to the 90 minutes that CI may take on two CPUs (known issues).
 
-The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 85
+The whole mutant table is not part of CI. On this tree it has 84 rows: the
+71 above, 12 proved equivalent by eqy (`make mutants-proofs`) and M35, the
+only waived row. Its last whole run with the proofs, `make mutants` on the
+first candidate's tree, gave the same verdicts for every row that this tree
+keeps (`dv/mutants/results.rst`, section 7.1).
+
+The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 84
 rows, each run by `make mutants` from one mutated copy in which every row sits
-behind a runtime selector, so that each test model is built once. In the CI
-run above it killed 72 rows, proved 12 equivalent with eqy and left M35 as the
-only waived row, with no row open or without a verdict. Rows M88 to M92 were
+behind a runtime selector, so that each test model is built once. M42 left
+the table when the fix of design review R-36 replaced its line. Rows M88 to M92 were
 drawn on the lines that the first candidate changed in the RA1 halt, the
 scheduler's status, the controller's BUSY join and the register file.
 
@@ -437,6 +447,7 @@ an expected failure. No case is listed in this tree.
 - With CTRL.ABORT_STOP set, an early abort that RA1 detects also stops a memory under DIAG, while interface specification 15.1 says that every DIAG memory runs the whole program. The specification does not yet say which one holds, and no test sets ABORT_STOP under DIAG.
 - RUN_CYCLES is a 32-bit count with no saturation, so a command longer than 2^32 cycles (about 8.9 s at 480 MHz, possible only with long pause elements) reads a wrapped value. The specification does not say what it reads then.
 - The test bus bench (`test_tbus_unit`) starts its registers at zero rather than at random values, so its short-reset case does not exercise registers left unreset.
+- CI on two CPUs took 2,778 s here (46 minutes), but this machine runs the regression about twice as fast as the 8-CPU machine of the first candidate's CI figures. On two CPUs of that kind of machine the run would take about 90 minutes, at the limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
