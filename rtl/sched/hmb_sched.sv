@@ -6,8 +6,9 @@ module hmb_sched
   import hmb_pkg::*;
   import hmb_build_pkg::*;
 #(
-    parameter bit FAIL_LOG_EN = 1'b0,
-    parameter bit FUSE_EN     = 1'b0
+    parameter bit          FAIL_LOG_EN = 1'b0,
+    parameter bit          FUSE_EN     = 1'b0,
+    parameter int unsigned CYCLE_W     = 32
 ) (
     input logic clk,
     input logic rst_n,
@@ -436,8 +437,8 @@ module hmb_sched
   logic                  prog_start;
   logic                  diag_arm;
   logic                  diag_resume;
-  logic [          31:0] run_count;
-  logic [          31:0] run_cycles;
+  logic [   CYCLE_W-1:0] run_count;
+  logic [   CYCLE_W-1:0] run_cycles;
   logic                  load_req;
 
   logic [OUTSTAND_W-1:0] started;
@@ -635,6 +636,11 @@ module hmb_sched
     endcase
   end
 
+  // The count saturates, so a command longer than the register reads all ones.
+  logic run_count_full;
+
+  assign run_count_full = &run_count;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       done        <= 1'b0;
@@ -657,12 +663,12 @@ module hmb_sched
       diag_arm    <= accept_diag;
       diag_resume <= accept_resume;
       if (clear_all || accept_load || accept_sense || accept_prog) begin
-        run_count <= 32'd1;
-      end else if (active) begin
-        run_count <= run_count + 32'd1;
+        run_count <= CYCLE_W'(1);
+      end else if (active && !run_count_full) begin
+        run_count <= run_count + CYCLE_W'(1);
       end
       if (run_end) begin
-        run_cycles <= run_count + 32'd1;
+        run_cycles <= run_count_full ? run_count : run_count + CYCLE_W'(1);
       end
     end
   end
@@ -672,7 +678,9 @@ module hmb_sched
   // ===========================================================================
   // Status and CTRL.ABORT_STOP leave the scheduler from flops, so no path
   // crosses it from port to port. STOPPED falls on its own edge at a RESUME
-  // and at the end of the run, and rises one cycle after the log stops.
+  // and at the end of the run, and rises one cycle after the log stops. A
+  // DIAG command masks CTRL.ABORT_STOP from the cycle after its acceptance,
+  // because every DIAG memory runs the whole program.
   logic power_on_q;
   logic stopped_q;
   logic abort_stop_q;
@@ -685,15 +693,28 @@ module hmb_sched
     end else begin
       power_on_q   <= power_on;
       stopped_q    <= stopped && !accept_resume && !run_end;
-      abort_stop_q <= run.abort_stop_en;
+      abort_stop_q <= run.abort_stop_en && !start_diag;
     end
+  end
+
+  // A bench narrows the count to reach saturation, and still reads all ones.
+  logic [31:0] run_cycles_out;
+
+  if (CYCLE_W < 2 || CYCLE_W > 32) begin : g_bad_count
+    $error("hmb_sched: cycle count width must be 2 to 32");
+  end
+
+  if (CYCLE_W < 32) begin : g_narrow_count
+    assign run_cycles_out = (&run_cycles) ? '1 : 32'(run_cycles);
+  end else begin : g_full_count
+    assign run_cycles_out = run_cycles;
   end
 
   assign run.busy           = active || power_on_q;
   assign run.stopped        = stopped_q;
   assign run.done           = done;
   assign run.cmd_err        = cmd_err;
-  assign run.run_cycles     = run_cycles;
+  assign run.run_cycles     = run_cycles_out;
   assign slot.abort         = abort_pulse;
   assign slot.abort_stop_en = abort_stop_q;
   assign load.req           = load_req;

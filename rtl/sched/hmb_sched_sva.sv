@@ -62,6 +62,7 @@ module hmb_sched_sva
     input logic       [BATCH_CNT_W-1:0]                  batch_count,
     input logic       [   BUDGET_W-1:0]                  batch_weight,
     input logic                                          diag_run,
+    input logic                                          halt_enable,
     input logic                                          stopped,
     input logic                                          fuse_prog,
     input logic                                          diag_arm,
@@ -347,6 +348,9 @@ module hmb_sched_sva
   a_diag_one_slot :
   assert property (diag_run && head_pop |-> free_slot == '0 && slot_busy == '0);
 
+  a_diag_no_halt :
+  assert property (diag_run |-> !halt_enable);
+
   a_stopped_diag :
   assert property (stopped |-> diag_run);
 
@@ -424,6 +428,7 @@ bind hmb_sched hmb_sched_sva #(
     .batch_count  (batch_count),
     .batch_weight (batch_weight),
     .diag_run     (diag_cmd && active),
+    .halt_enable  (slot.abort_stop_en),
     .stopped      (stopped),
     .fuse_prog    (state == FUSE_PROG),
     .diag_arm     (diag.arm),
