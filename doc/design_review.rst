@@ -234,3 +234,13 @@ The findings are listed in the table below.
      - Low
      - ``a_busy_status`` checks that the BUSY bit returned by every STATUS read on either port equals the ``busy`` pin in the cycle of the read, and ``a_no_shift_when_idle`` checks that every chain shift follows a load start and stays below the chain's length since that start.
      - Runs on copies with one-line faults, outside the repository: ``status_word[STAT_BUSY] = cmd_open`` fired ``a_busy_status`` in ``test_busy_edges``, and one extra shift after each load fired ``a_no_shift_when_idle`` in ``test_chain_remap``.
+   * - R-42
+     - With CTRL.ABORT_STOP set, an early abort that RA1 detected also stopped a memory under DIAG, against interface specification 15.1 (every DIAG memory runs the whole program).
+     - Medium
+     - The scheduler registers the halt enable that it sends to the RA1 slices as CTRL.ABORT_STOP and not DIAG, where DIAG is the run command taken in that cycle or, when none is taken, the last one. Interface specification 10.2 and 15.1 and the CTRL row of its register map now give the rule and its cycles. The checker ``a_diag_no_halt`` asserts that no halt enable reaches RA1 while a DIAG runs.
+     - ``test_diag_abort.py::diag_abort_stop``, ``test_diag_abort.py::diag_abort_stop_resume`` and the checker ``a_diag_no_halt``.
+   * - R-43
+     - RUN_CYCLES was a 32-bit count that wrapped, so a command longer than 2^32 cycles (about 8.9 s at 480 MHz, with long pause elements or a DIAG left stopped) read a small value. Interface specification 4.2 did not say what RUN_CYCLES reads then.
+     - Low
+     - The count saturates at 0xFFFFFFFF, so a longer command reads all ones and the next command counts from zero again (interface specification 4.2). The scheduler parameter ``CYCLE_W`` lets a bench narrow the count, and a saturated narrow count still reads all ones.
+     - ``dv/units/sched/test_sched.py`` (a narrowed count below and beyond its limit, and the command after a saturated one).

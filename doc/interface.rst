@@ -301,9 +301,11 @@ The register map is given in the table below.
      - CTRL
      - RW
      - 0
-     - [0] ABORT_STOP: an early abort stops the march. An early abort that
-       RA1 detects from the cycle after the write completes sees the new
-       value. [1] IRQ_EN.
+     - [0] ABORT_STOP: an early abort stops the march of a TEST or REPAIR.
+       An early abort that RA1 detects from the cycle after the write
+       completes sees the new value. A DIAG command masks the bit, which
+       still reads as written, until the next TEST or REPAIR (15.1).
+       [1] IRQ_EN.
    * - 0x010
      - STATUS
      - RO
@@ -353,7 +355,9 @@ The register map is given in the table below.
      - RUN_CYCLES
      - RO
      - 0
-     - Cycles from the last command's acceptance to its end.
+     - Cycles from the last command's acceptance to its end, saturating at
+       0xFFFFFFFF. A command that runs longer reads all ones, and the count
+       of the next command starts again from zero.
    * - 0x040 + 4i
      - ENABLE[i], i = 0..7
      - RW, idle only
@@ -948,8 +952,8 @@ remaining bits are stored as cells. The store holds 32 cells. A full store
 that must take a new cell makes the memory irreparable. A stored cell is a
 pivot when no other pivot shares its row or column. When the number of
 pivots exceeds the spare rows plus columns left, the memory is irreparable
-(early abort). On early abort with CTRL.ABORT_STOP set, the slot stops
-issuing and sends END.
+(early abort). On early abort in a TEST or REPAIR with CTRL.ABORT_STOP set,
+the slot stops issuing and sends END. Under DIAG the memory runs on (15.1).
 
 A single faulty cell is a stored cell that shares neither its row nor its
 column with another stored cell.
@@ -1249,6 +1253,11 @@ DIAG first sets every memory's status to NOT_TESTED, clears the result
 counters and clears the log. It then runs the enabled memories one at a time
 in ascending collar-ID order, always in slot 0, under the same budget rule as
 TEST. Each memory runs the whole program and ends PASS or FAIL as in TEST.
+An early abort (10.2) therefore stops no memory, whatever CTRL.ABORT_STOP
+holds. The bit is masked for every early abort that RA1 detects from the
+cycle after the DIAG write completes, or after its hold ends when the command
+is held (5.1). It takes effect again from the same point of the next TEST or
+REPAIR, whose early aborts are handled as in 10.2.
 Nothing is written to the repair register file. Every attributed fail of the
 running memory is logged, including the fails of operations issued before a
 stop.

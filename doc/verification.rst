@@ -1379,6 +1379,10 @@ The benches carry no coverage and are part of ``make test``. The repair storage 
      - Microcode expansion and loopback collar (``seq_model.py``)
      - ``test_seq``, ``test_seq_zero_pause_chain``,
        ``test_seq_ram_macros``
+   * - ``dv/units/sched/test_sched.py``
+     - ``hmb_sched`` with its cycle count narrowed by ``CYCLE_W``
+     - Cycles counted by the bench from acceptance to the end of the command
+     - ``test_sched``
 
 The collar bench compares the SRAM port, the fail words, ``func_busy``,
 ``func_rdata`` and ``chain_so`` of every collar with the model in every
@@ -1931,10 +1935,12 @@ The design review cases covered at the top level are listed below.
      - ``early_abort_stop``, ``abort_stop_timing``, ``diag_stop_status``, ``power_on_busy``
    * - R-32
      - ``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``, ``command_at_first_idle_read``, ``command_before_first_idle_read``
+   * - R-42
+     - ``diag_abort_stop``, ``diag_abort_stop_resume``
 
 R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
 there alone. R-9 and R-10 are covered by synthesis runs and R-13 also by the
-formal proof of the crossing.
+formal proof of the crossing. R-43 is covered on the scheduler unit bench.
 
 8. Mutants
 ==========
