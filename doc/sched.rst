@@ -87,19 +87,22 @@ given below.
 during the power-on sequence. ``run.stopped`` is registered. It rises one
 cycle after the fail log reports the stop and falls in the cycle after a
 RESUME is taken or the run ends. ``slot.abort_stop_en`` is CTRL.ABORT_STOP
-one cycle late. STATUS.BUSY and the ``busy`` port are ``run.busy`` or
-``run.cmd_open``, the register file's held or passing command, so no status
-leaves the scheduler before a register. The OR sits in ``hmb_ctrl`` between
-the units for the port, and in the register file for STATUS.
+one cycle late. It is registered low when DIAG is the run command taken in
+that cycle or, when none is taken, the last one (``a_diag_no_halt``).
+STATUS.BUSY and the ``busy`` port are ``run.busy`` or ``run.cmd_open``, the
+register file's held or passing command, so no status leaves the scheduler
+before a register. The OR sits in ``hmb_ctrl`` between the units for the
+port, and in the register file for STATUS.
 ``run.done`` is a one-cycle pulse in the first cycle after the command ends,
 and ``run.busy`` is low in that cycle unless a new command arrives in it.
 ``run.run_cycles`` is the number of cycles from the acceptance cycle to the
-``done`` cycle. A refused
-command gives a one-cycle ``cmd_err`` pulse in the next cycle and changes
-nothing else. ``load.req``, ``slot.abort``, ``diag.arm``, ``diag.resume``,
-``fuse.sense_start``, ``fuse.prog_start`` and ``fuse.abort`` are registered
-one-cycle pulses, high in the cycle after the acceptance or the event that
-causes them.
+``done`` cycle, saturating at all ones. The count is ``CYCLE_W`` bits wide,
+32 unless a bench narrows it, and a narrow count that has saturated still
+reads 0xFFFFFFFF. A refused command gives a one-cycle ``cmd_err`` pulse in
+the next cycle and changes nothing else. ``load.req``, ``slot.abort``,
+``diag.arm``, ``diag.resume``, ``fuse.sense_start``, ``fuse.prog_start`` and
+``fuse.abort`` are registered one-cycle pulses, high in the cycle after the
+acceptance or the event that causes them.
 
 2.2 Diagnosis
 -------------
