@@ -1379,6 +1379,22 @@ The benches carry no coverage and are part of ``make test``. The repair storage 
      - Microcode expansion and loopback collar (``seq_model.py``)
      - ``test_seq``, ``test_seq_zero_pause_chain``,
        ``test_seq_ram_macros``
+   * - ``dv/units/sched/test_sched.py``
+     - ``hmb_sched`` with a run time count of 6 bits (``CYCLE_W``)
+     - Cycles counted by the bench from the acceptance to ``run.done``
+     - ``test_sched``
+
+The scheduler bench narrows the run time count to 6 bits, so that it
+saturates after 64 cycles. LOAD, FUSE_SENSE and FUSE_PROG end on the
+``load.done`` and ``fuse.done`` pulses that the bench drives, and a TEST with
+no memory enabled ends by itself. RUN_CYCLES must equal the number of cycles
+from the acceptance cycle to the ``run.done`` cycle while that number is below
+63, and read 0xFFFF_FFFF from 63 on, because the all-ones value of the narrow
+count reads as all ones. Lengths of 62 to 65 cycles and up to 261 cycles are
+run, each followed by a short command that must read its own length. BUSY,
+``run.done``, the load and fuse start pulses and ``cmd_err`` are checked in
+every cycle. RUN_CYCLES must hold its value while idle and over refused
+commands, also over a LOAD refused in the middle of a long command.
 
 The collar bench compares the SRAM port, the fail words, ``func_busy``,
 ``func_rdata`` and ``chain_so`` of every collar with the model in every
