@@ -412,13 +412,17 @@ stuck-at faults. A cycle model written from the interface specification predicts
 SRAM port, the fail words, ``func_busy``, ``func_rdata`` and ``chain_so`` in
 every cycle. The fail word is compared whole, zero included, except in the
 cycle after the first edge of a reset, where only its valid and last bits are
-defined. The collar bench and the round-trip bench start from a random
-register state (``+verilator+rand+reset+2``). The test bus bench runs without
-that plusarg, so its registers start at zero. The test bus benches compare
-the other fields of a command or fail word only when its control bits are
-set. The fail words that the test bus bench drives carry the collar's own ID
-and random bits within its memory's width, as a collar does. The tests are
-listed below.
+defined. The collar, test bus and round-trip benches start from a random
+register state (``--x-initial unique``, ``+verilator+rand+reset+2``). The
+test bus bench takes the seed of that state from ``HMB_SEED`` (1 if unset)
+and writes it to the simulator log. A copy of ``hmb_tbus_leaf.sv`` without
+the reset of ``follow_q`` fails ``test_short_reset`` on seeds 1 to 3, on
+``a_follow_onehot`` and, with the checkers left out, on the compared
+commands. It passes both ways when the registers start at zero. The test bus
+benches compare the other fields of a command or fail word only when its
+control bits are set. The fail words that the test bus bench drives carry the
+collar's own ID and random bits within its memory's width, as a collar does.
+The tests are listed below.
 
 .. list-table:: Collar and test bus tests
    :header-rows: 1
@@ -450,6 +454,6 @@ listed below.
    * - ``test_latency_per_distance``, ``test_leaf_sharing``
      - Test bus command latency ``1 + d`` and fail return ``d + 3`` per collar, with several collars of one leaf on different lanes.
    * - ``test_short_reset``
-     - One reset cycle, then a session on every lane at once. No command other than IDLE and no fail word with valid or last set appears outside the sessions.
+     - One reset cycle from the random initial state, then a session on every lane at once. No command other than IDLE and no fail word with valid or last set appears outside the sessions. The test runs first and fails if the registers do not start at random values.
    * - ``test_round_trip``
      - Test bus with the sixteen collars of the test build. SRAM port ``3 + d`` cycles after the lane, fail and END words ``2 * d + read_lat + 7`` cycles after it.

@@ -102,6 +102,16 @@ async def play(dut, plan, cycles):
     return errors, len(hop_expect), len(lane_expect)
 
 
+def initial_seed():
+    """Seed of the random initial state, or None when the registers start at zero."""
+    if "verilator+rand+reset+2" not in cocotb.plusargs:
+        return None
+    for name in cocotb.plusargs:
+        if name.startswith("verilator+seed+"):
+            return int(name.rsplit("+", 1)[1])
+    return None
+
+
 async def reset(dut, cycles=3):
     Clock(dut.clk, 2, unit="ns").start()
     dut.lane_cmd.value = 0
@@ -117,6 +127,9 @@ async def test_short_reset(dut):
     """One reset cycle from the random initial state: no stray command or fail
     word, and sessions started at once on every lane arrive intact. It runs
     first, while the unreset bits still hold their random start values."""
+    seed = initial_seed()
+    assert seed is not None, "registers do not start at random values"
+    dut._log.info("random initial state, seed %d", seed)
     await reset(dut, cycles=1)
     rng = random.Random(31)
     plan = {}
@@ -185,9 +198,11 @@ def test_tbus_unit():
         *file_list("rtl/tbus/tbus_sva.f"),
         HERE / "hmb_tbus_tb.sv",
     ]
+    # registers start at random values, as in the top-level builds
+    seed = int(os.environ.get("HMB_SEED", "1"))
     hmb_env.sim_build("unit_tbus", "hmb_tbus_tb", sources, public=True, timescale=None,
-                      args=["--assert", "-Wno-fatal"])
-    total, failed = hmb_env.sim_run("unit_tbus", "hmb_tbus_tb", "test_tbus",
-                                    plusargs=[])
-    assert total > 0 and failed == 0, "%d of %d tests failed\n%s" % (
-        failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_tbus", "all")))
+                      args=["--assert", "-Wno-fatal", "--x-assign", "unique",
+                            "--x-initial", "unique"])
+    total, failed = hmb_env.sim_run("unit_tbus", "hmb_tbus_tb", "test_tbus", seed=seed)
+    assert total > 0 and failed == 0, "seed %d: %d of %d tests failed\n%s" % (
+        seed, failed, total, hmb_env.failure_text(hmb_env.sim_log("unit_tbus", "all")))
