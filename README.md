@@ -444,7 +444,6 @@ an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
 - This tree is not yet release 1.0. `make synth-full` (the full build's half of `make synth`) ran on the RTL of the first candidate (commit 295c0da) and has not run since the fixes of design review R-36 to R-40 changed the access unit, the repair register file and the scheduler, which the full build contains. It takes one to two hours alone at up to 8 GB, so it could not run beside the layouts and CI runs of these fixes. Its figures below are the first candidate's.
-- The test bus bench (`test_tbus_unit`) starts its registers at zero rather than at random values, so its short-reset case does not exercise registers left unreset.
 - CI on two CPUs took 2,778 s here (46 minutes), but this machine runs the regression about twice as fast as the 8-CPU machine of the first candidate's CI figures. On two CPUs of that kind of machine the run would take about 90 minutes, at the limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
