@@ -126,22 +126,22 @@ def parameters(build):
 
 def plant_x(netlist, port, out, cells):
     """Copy of the netlist whose flop nearest to port[0] loads x; returns the
-    copy and the flop's instance name."""
-    from netlist import Netlist
+    copy and the flop's hierarchical name."""
+    from netlist import Netlist, name_of
 
     parsed = Netlist(netlist, cells)
     found, _ = parsed.flops_behind(port, 0, limit=1)
-    if not found or found[0][1] in parsed.modules:
-        raise SystemExit("no flop of the top module behind %s in %s" % (port, netlist))
-    name = found[0][0]
-    text = netlist.read_text()
-    start = text.index(name + " ")
-    end = text.index(");", start)
-    body = re.sub(r"\.D\([^()]*\)", ".D(1'bx)", text[start:end], count=1)
+    if not found or not found[0][1].startswith(("DFF", "SDF", "\\$_DFF", "\\$_SDFF")):
+        raise SystemExit("no flop behind %s in %s" % (port, netlist))
+    path = found[0][0]
+    try:
+        text = parsed.with_x(path)
+    except ValueError as error:
+        raise SystemExit(str(error))
     copy = out / ("%s_x.v" % port)
     out.mkdir(parents=True, exist_ok=True)
-    copy.write_text(text[:start] + body + text[end:])
-    return copy, name
+    copy.write_text(text)
+    return copy, name_of(path)
 
 
 # =============================================================================
@@ -275,9 +275,14 @@ def main():
     if planted:
         # the planted x must be caught by the X check and traced to its flop
         want = "unknown output: %s bit 0" % args.plant_x
-        caught = tests == 1 and failures == 1 and want in log and planted in log
-        print("gls: planted x %s" % ("caught and traced" if caught else "NOT caught"))
-        return 0 if caught else 1
+        traced = re.search(r"^\s+%s \(\S+\) \S+=x, \d+ gates away" % re.escape(planted), log, re.M)
+        caught = tests == 1 and failures == 1 and want in log
+        if caught and traced:
+            print("gls: planted x caught and traced to %s" % planted)
+            return 0
+        print("gls: planted x %s" % (
+            "caught but NOT traced to %s" % planted if caught else "NOT caught"))
+        return 1
     if tests == 0 or failures:
         print("gls: FAIL (%d of %d tests failed or did not run)" % (failures or 1, tests))
         return 1
