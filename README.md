@@ -432,9 +432,12 @@ starting at X. On this tree's netlist it passed in 75 s (12 s to build,
 and a repair on two collars of different distances and read latencies, with
 the RTL test's checks), with every checked output known in 1,665 of them.
 `make gls-generic` passed the same test on a flat netlist of Yosys gates in
-an earlier release and was not run again. The X trace of `make gls-xcheck`,
-which plants an X on `pready` and follows it back to its flops, stops at a
-submodule pin of the hierarchical netlist and does not run on it.
+an earlier release and was not run again. `make gls-xcheck` makes the flop
+behind `pready` load X in a copy of the same netlist. The X check caught
+`pready` in the first cycle after reset and traced it through the ports of
+the APB and register file modules to that flop
+(`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away) in 44 s (21 s to build,
+23 s to simulate).
 
 ## Known Issues
 
