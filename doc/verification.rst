@@ -373,6 +373,10 @@ and are listed below.
      - ``rst_n`` while stopped, an APB access in the first cycle after reset, then a full DIAG.
    * - ``last_read_before_end``
      - STOP_N reached on the last read before END. The memory completes and the next one runs.
+   * - ``early_abort_diag``
+     - CTRL.ABORT_STOP set, collars 2 and 11 with one SA1 cell more than their spare rows and columns, each on its own row and IO, so RA1 finds more pivots than spares (``hmb_model.ra.early_abort``). TEST stops both memories after the read of the abort and before the end of March C, with the OPs before the stop as planned and status FAIL. DIAG with STOP_N 0 then runs every OP of both programs, with the whole log and status FAIL as the model gives them, and the next TEST stops both memories again.
+   * - ``early_abort_diag_resume``
+     - CTRL.ABORT_STOP set, collar 5 with one word of four failing IOs on each of three rows (the second row is a must-repair row with no spare row left) and collar 2 with five pivots. STOP_N is the fail after the later abort, so each memory stops after RA1 holds it irreparable. The stops, the log at each stop and at the end and the port OPs match the model, every OP of the program reaches the port, and both memories end FAIL.
    * - ``fail_log_absent``
      - ``FAIL_LOG_EN`` = 0, run by the pytest item ``test_diag_absent``. Reset, power-on, DIAG and RESUME refused, FLOG registers zero, a TEST run.
    * - ``test_model_entry_layout``
@@ -1634,7 +1638,11 @@ test-model`` runs it. Its tests are grouped below.
        spare row.
    * - Repair analysis
      - Textbook maps with known solutions, the cover check, and 400 random
-       maps on which the search and a search over all subsets agree.
+       maps on which the search and a search over all subsets agree. The
+       early abort of RA1 by hand (pivots, a must-repair row with no spare
+       row left, a spare column taken by one IO, a full store), and on 400
+       random fail sequences every abort other than a full store leaves
+       cells that the search cannot repair.
    * - Repair rounds
      - PASS and a one-round repair, a must-repair row whose first spare
        rows are faulty up to the round limit and beyond it, and rounds that

@@ -12,12 +12,12 @@ from hmb_model import Descriptor, descriptor, expand, load_program, op_count, pa
 from hmb_model import chain, fuse
 from hmb_model.fuse import Record
 from hmb_model.march import address_order, expected_word
-from hmb_model.memory import FaultyMemory, Repair, failing_cells
+from hmb_model.memory import Fail, FaultyMemory, Repair, failing_cells
 from hmb_model.microcode import (ALGORITHMS, CASES, OPS_PER_WORD, Element, build_image,
                                  decode, decode_program, encode, encode_program,
                                  image_text, load_image)
-from hmb_model.ra import (check_cover, normalized_repair_rate, repair_rate, solve,
-                          solve_by_subsets)
+from hmb_model.ra import (check_cover, early_abort, normalized_repair_rate, repair_rate,
+                          solve, solve_by_subsets)
 from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds
 from hmb_model.workload import ALPHA, BETA, fault_maps, polya_pmf
 
@@ -258,6 +258,59 @@ def test_search_methods_agree():
             assert first.spares == second.spares
             assert check_cover(cells, first.rows, first.cols)
             assert len(first.rows) <= spare_rows and len(first.cols) <= spare_cols
+
+
+def fail_words(*words):
+    return [Fail(addr=0, row=row, col=0, elem=1, op=0, loop=0, bits=bits, cycle=k)
+            for k, (row, bits) in enumerate(words)]
+
+
+def test_early_abort_by_hand():
+    diagonal = fail_words(*[(k, 1 << k) for k in range(5)])
+    assert early_abort(diagonal[:4], 2, 2) is None
+    assert early_abort(diagonal, 2, 2).index == 4
+    assert early_abort(diagonal + diagonal, 4, 4) is None
+
+    # a wide word takes the only spare row, a second one has none left
+    wide = fail_words((3, 0xF), (3, 0xF), (7, 0xF0), (9, 1))
+    assert early_abort(wide[:2], 1, 3) is None
+    found = early_abort(wide, 1, 3)
+    assert found.index == 2 and "row" in found.reason
+
+    # one IO on three rows takes the spare column, and every later cell then
+    # makes its row must-repair until the spare rows run out
+    column = fail_words((1, 4), (2, 4), (3, 4), (1, 8), (2, 8), (3, 8))
+    assert early_abort(column[:5], 2, 1) is None
+    found = early_abort(column, 2, 1)
+    assert found.index == 5 and "row" in found.reason
+
+    # cells dropped on a must-repair line are not counted again
+    assert early_abort(fail_words((1, 4), (2, 4), (3, 4), (4, 4), (5, 4)), 2, 1) is None
+
+    # 32 cells fill the store, and the 33rd new cell finds it full
+    block = fail_words(*[(row, sum(1 << ((row + k) % 8) for k in range(4)))
+                         for row in range(8)])
+    assert early_abort(block, 4, 4) is None
+    found = early_abort(block + fail_words((8, 1 << 8)), 4, 4)
+    assert found.index == 8 and found.reason == "full store"
+
+
+def test_early_abort_is_irreparable():
+    rng = random.Random(9)
+    aborts = 0
+    for _ in range(400):
+        words = [(rng.randrange(8), rng.randrange(1, 1 << 8) & rng.randrange(1, 1 << 8))
+                 for _ in range(rng.randint(1, 14))]
+        words = [(row, bits) for row, bits in words if bits]
+        spare_rows, spare_cols = rng.randint(0, 4), rng.randint(0, 4)
+        fails = fail_words(*words)
+        found = early_abort(fails, spare_rows, spare_cols)
+        if found is None or found.reason == "full store":
+            continue
+        aborts += 1
+        cells = failing_cells(fails[:found.index + 1])
+        assert not solve(cells, spare_rows, spare_cols).repairable, (words, found)
+    assert aborts > 50
 
 
 # =============================================================================

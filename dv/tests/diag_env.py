@@ -364,7 +364,7 @@ DIAG_EVENTS = ["log_overflow", "dump_refused_running", "dump_served_stopped",
                "abort_while_running", "resume_while_idle", "resume_while_running",
                "diag_nothing_enabled", "diag_weight_skip", "reset_while_stopped",
                "last_read_completes", "stop_n_above_96", "diag_refused_absent",
-               "resume_refused_absent", "remaining_pause"]
+               "resume_refused_absent", "remaining_pause", "early_abort_runs_on"]
 
 
 def n_bin(stop_n):

@@ -20,6 +20,7 @@ from hmb_env import (ERR_CMD, ERR_WEIGHT, LANE_TO_PORT, NOT_TESTED, OPC, REG, ST
 from hmb_model import Descriptor
 from hmb_model import diag as model
 from hmb_model.memory import Fault
+from hmb_model.ra import early_abort
 
 WATCHDOG_US = 2000
 
@@ -599,6 +600,161 @@ async def last_read_before_end(dut):
 
 
 # =============================================================================
+# Early abort under DIAG
+# =============================================================================
+MUST_ROW = 5        # one spare row, three spare IOs
+
+
+def diagonal_faults(desc, count):
+    """SA1 cells on distinct rows and IOs, a pivot each."""
+    return [fault("SA1", desc.address(2 * k + 1, 0), (3 * k) % desc.width)
+            for k in range(count)]
+
+
+def wide_row_faults(desc, rows, count):
+    """count SA1 cells in one word of each row."""
+    return [fault("SA1", desc.address(row, 0), (5 * k) % desc.width)
+            for row in rows for k in range(count)]
+
+
+def abort_points(runs):
+    """Position in the fail list and plan index of the read that makes each
+    memory irreparable."""
+    points = {}
+    for run in runs:
+        found = early_abort(run.fails, run.desc.spare_rows, run.desc.spare_cols)
+        assert found is not None, "collar %d: no early abort in the model" % run.collar
+        points[run.collar] = (found.index, run.fail_ops[found.index])
+        assert run.fail_ops[found.index] < len(run.plan) // 2, \
+            "collar %d: early abort in the second half of the program" % run.collar
+    return points
+
+
+async def spares_unused(env, collars):
+    errors = []
+    for cid in collars:
+        repair, _, _ = await env.rrf_read(cid)
+        if repair.rows or repair.cols:
+            errors.append("collar %d: valid spares %r before the test" % (cid, repair))
+    return errors
+
+
+async def halts_under_test(env, program, faults, points, label):
+    """TEST with ABORT_STOP set: every memory stops after its abort read and
+    ends FAIL."""
+    errors = []
+    collars = sorted(faults)
+    await load_diag_faults(env, faults)
+    env.clear_ops()
+    env.monitor_on = True
+    await env.run("TEST", collars, program)
+    env.monitor_on = False
+    for cid in collars:
+        desc = env.descs[cid]
+        plan = expand(program, desc)
+        seen = env.ops[cid]
+        number, op = points[cid]
+        env.log.info("%s: collar %d issued %d of %d OPs, RA1 abort on fail %d (OP %d)",
+                     label, cid, len(seen), len(plan), number + 1, op)
+        if not op < len(seen) < len(plan):
+            errors.append("%s: collar %d issued %d of %d OPs, RA1 abort on fail %d "
+                          "(OP %d)" % (label, cid, len(seen), len(plan), number + 1, op))
+        errors += ["%s: %s" % (label, error) for error in
+                   hmb_env.compare_ops(cid, desc, plan[:len(seen)], seen, env.dw)[:3]]
+        state = await env.mem_status(cid)
+        if state != hmb_env.FAIL:
+            errors.append("%s: collar %d status %s, expected FAIL" % (
+                label, cid, STATUS_NAME[state] if state < 7 else state))
+    counts = (await env.read(REG["CNT_PASS"]), await env.read(REG["CNT_FAIL"]))
+    if counts != (0, len(collars)):
+        errors.append("%s: CNT_PASS %d CNT_FAIL %d, expected 0 and %d" % (
+            label, counts[0], counts[1], len(collars)))
+    return errors
+
+
+def ran_to_end(runs, outcome, points, label):
+    errors = []
+    for run in runs:
+        issued = len(outcome.ops[run.collar])
+        number, op = points[run.collar]
+        if issued != len(run.plan):
+            errors.append("%s: collar %d issued %d of %d OPs with ABORT_STOP set, RA1 "
+                          "abort on fail %d (OP %d)" % (label, run.collar, issued,
+                                                         len(run.plan), number + 1, op))
+    return errors
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def early_abort_diag(dut):
+    """ABORT_STOP set and more pivots than spares: TEST stops both memories,
+    DIAG runs them to the end with the whole log, the next TEST stops them
+    again."""
+    env = await powered(dut)
+    program = program_of("march_c")
+    faults = {2: diagonal_faults(env.descs[2], 5),
+              LONGEST: diagonal_faults(env.descs[LONGEST], 9)}
+    collars = sorted(faults)
+    runs, _ = model.diag_memories(env.descs, collars, program, faults)
+    points = abort_points(runs)
+    failures = await spares_unused(env, collars)
+    await env.write(REG["CTRL"], 1)
+
+    failures += await halts_under_test(env, program, faults, points, "TEST before DIAG")
+
+    errors, runs, outcome = await diag_case(env, collars, program, faults, 0, "DIAG")
+    failures += errors
+    failures += ran_to_end(runs, outcome, points, "DIAG")
+
+    # the next TEST takes ABORT_STOP again
+    failures += await halts_under_test(env, program, faults, points, "TEST after DIAG")
+    control = await env.read(REG["CTRL"])
+    if control != 1:
+        failures.append("CTRL reads %#x after DIAG" % control)
+    await env.write(REG["CTRL"], 0)
+    cover_diag_event("early_abort_runs_on")
+    report(env, failures)
+    await final_checks(env)
+    export_coverage("early_abort_diag")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 2, timeout_unit="us")
+async def early_abort_diag_resume(dut):
+    """ABORT_STOP set, STOP_N on a fail after each early abort: the stops, the
+    log at each stop and the whole program after every RESUME."""
+    env = await powered(dut)
+    program = program_of("march_c")
+    faults = {MUST_ROW: wide_row_faults(env.descs[MUST_ROW], (3, 10, 17), 4),
+              2: diagonal_faults(env.descs[2], 5)}
+    collars = sorted(faults)
+    runs, _ = model.diag_memories(env.descs, collars, program, faults)
+    points = abort_points(runs)
+    # the first stop falls on the fail after the later abort
+    stop_n = max(number for number, _ in points.values()) + 2
+    for run in runs:
+        window = run.window(0, stop_n)
+        assert window is not None and window.required and window.nth > points[run.collar][0], \
+            "collar %d: no stop due after the early abort" % run.collar
+    failures = await spares_unused(env, collars)
+    await env.write(REG["CTRL"], 1)
+
+    errors, runs, outcome = await diag_case(env, collars, program, faults, stop_n,
+                                            "DIAG STOP_N %d" % stop_n)
+    failures += errors
+    failures += ran_to_end(runs, outcome, points, "DIAG STOP_N %d" % stop_n)
+    for run in runs:
+        _, op = points[run.collar]
+        first = next((stop for stop in outcome.stops if stop.collar == run.collar), None)
+        if first is None or first.resume <= op:
+            failures.append("collar %d: no stop after the RA1 abort at OP %d" % (
+                run.collar, op))
+    await env.write(REG["CTRL"], 0)
+    cover_diag_event("early_abort_runs_on")
+    report(env, failures)
+    await final_checks(env)
+    export_coverage("early_abort_diag_resume")
+
+
+# =============================================================================
 # Build without the fail log
 # =============================================================================
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
@@ -714,6 +870,8 @@ TESTS = [
     "commands_while_stopped",
     "reset_while_stopped",
     "last_read_before_end",
+    "early_abort_diag",
+    "early_abort_diag_resume",
 ]
 ABSENT_TESTS = ["fail_log_absent"]
 

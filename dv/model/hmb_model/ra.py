@@ -4,6 +4,7 @@
 
 from dataclasses import dataclass, field
 from itertools import combinations
+from typing import NamedTuple
 
 
 @dataclass
@@ -80,6 +81,74 @@ def solve_by_subsets(cells, spare_rows, spare_cols):
 
 def repairable(cells, spare_rows, spare_cols):
     return solve(cells, spare_rows, spare_cols).repairable
+
+
+# =============================================================================
+# RA1 early abort
+# =============================================================================
+STORE_CELLS = 32
+
+
+class Abort(NamedTuple):
+    index: int
+    reason: str
+
+
+def pivots(cells):
+    """Pivots of a store: cells that share no row or column with an earlier pivot."""
+    rows, cols = set(), set()
+    for row, col in cells:
+        if row not in rows and col not in cols:
+            rows.add(row)
+            cols.add(col)
+    return len(rows)
+
+
+def early_abort(fails, spare_rows, spare_cols):
+    """First fail word after which RA1 holds the memory irreparable, or None.
+
+    The fail words are taken in arrival order with the must-repair, store and
+    pivot rules of RA1. Pivots are counted over the store in store order.
+    """
+    rows_left, cols_left = spare_rows, spare_cols
+    must_rows, must_cols = set(), set()
+    store = []
+    for index, fail in enumerate(fails):
+        row = fail.row
+        if row in must_rows:
+            continue
+        bits = {io for io in range(fail.bits.bit_length())
+                if fail.bits >> io & 1 and io not in must_cols}
+        if not bits:
+            continue
+
+        # row must-repair
+        stored_row = [cell for cell in store if cell[0] == row]
+        new = sorted(io for io in bits if (row, io) not in store)
+        if len(bits) > cols_left or len(stored_row) + len(new) > cols_left:
+            if not rows_left:
+                return Abort(index, "must-repair row without a spare row")
+            rows_left -= 1
+            must_rows.add(row)
+            store = [cell for cell in store if cell[0] != row]
+        else:
+            # Column must-repair. A spare column is left here, because with
+            # none left every new cell makes its row must-repair above.
+            for io in new:
+                if sum(1 for cell in store if cell[1] == io) + 1 > rows_left:
+                    cols_left -= 1
+                    must_cols.add(io)
+                    store = [cell for cell in store if cell[1] != io]
+            for io in new:
+                if io in must_cols:
+                    continue
+                if len(store) == STORE_CELLS:
+                    return Abort(index, "full store")
+                store.append((row, io))
+        if pivots(store) > rows_left + cols_left:
+            return Abort(index, "%d pivots, %d spares left" % (pivots(store),
+                                                              rows_left + cols_left))
+    return None
 
 
 # =============================================================================
