@@ -238,7 +238,7 @@ The findings are listed in the table below.
      - With CTRL.ABORT_STOP set, an early abort that RA1 detected also stopped a memory under DIAG, against interface specification 15.1 (every DIAG memory runs the whole program).
      - Medium
      - The scheduler registers the halt enable that it sends to the RA1 slices as CTRL.ABORT_STOP and not DIAG, where DIAG is the run command taken in that cycle or, when none is taken, the last one. Interface specification 10.2 and 15.1 and the CTRL row of its register map now give the rule and its cycles. The checker ``a_diag_no_halt`` asserts that no halt enable reaches RA1 while a DIAG runs.
-     - ``test_diag_abort.py::diag_abort_stop``, ``test_diag_abort.py::diag_abort_stop_resume`` and the checker ``a_diag_no_halt``.
+     - ``test_diag[early_abort_diag]``, ``test_diag[early_abort_diag_resume]`` and the checker ``a_diag_no_halt``.
    * - R-43
      - RUN_CYCLES was a 32-bit count that wrapped, so a command longer than 2^32 cycles (about 8.9 s at 480 MHz, with long pause elements or a DIAG left stopped) read a small value. Interface specification 4.2 did not say what RUN_CYCLES reads then.
      - Low

@@ -1956,7 +1956,7 @@ The design review cases covered at the top level are listed below.
    * - R-32
      - ``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``, ``command_at_first_idle_read``, ``command_before_first_idle_read``
    * - R-42
-     - ``diag_abort_stop``, ``diag_abort_stop_resume``
+     - ``early_abort_diag``, ``early_abort_diag_resume``
 
 R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
 there alone. R-9 and R-10 are covered by synthesis runs and R-13 also by the
