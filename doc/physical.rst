@@ -1229,13 +1229,13 @@ other two and the tests of the fixes.
      - 0:29:21, 10.7 GB
      - 0:01:05, 1.1 GB
    * - Scheduler
-     - 0:00:48, 0.3 GB
-     - 0:00:39, 0.3 GB
-     - 0:01:14, 0.5 GB
-     - 0:00:15, 0.4 GB
-     - 0:02:52, 0.5 GB
-     - 0:23:14, 5.3 GB
-     - 0:00:30, 0.5 GB
+     - 0:00:37, 0.3 GB
+     - 0:00:32, 0.3 GB
+     - 0:01:29, 0.5 GB
+     - 0:00:27, 0.5 GB
+     - 0:03:43, 0.5 GB
+     - 0:16:08, 3.2 GB
+     - 0:01:19, 0.5 GB
    * - Access
      - 0:00:36, 0.3 GB
      - 0:00:36, 0.3 GB

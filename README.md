@@ -233,19 +233,19 @@ mapping, and the per-unit figures come from the same netlist. The netlist is
 timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
-pnr half of `make synth`) on this tree's RTL, on six CPUs beside the CI run
-on the other two, the gate-level test, `make test-load` and `make soak`.
+pnr half of `make synth`) on this release's RTL, beside the full build's
+synthesis, a unit layout and tests on the same eight CPUs.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 144,318 |
+| Cells | 144,299 |
 | Flops | 19,631 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 21,521 um2 |
+| Area | 21,514 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 573 s at 0.87 GB, timing 39 s at 0.95 GB, units 16 s at 1.32 GB |
+| Run time, peak memory | netlist 1,028 s at 0.87 GB, timing 65 s at 0.94 GB, units 39 s at 1.32 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The top level holds the OR gate of the `busy` port, between the
@@ -257,18 +257,18 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 |---|---|---|---|---|
 | collars | 17,987 | 2,201 | 2,416 | +1,440 ps |
 | test bus | 4,928 | 2,858 | 1,270 | +1,594 ps |
-| scheduler | 5,536 | 977 | 795 | +942 ps |
+| scheduler | 5,517 | 977 | 789 | +894 ps |
 | sequencer, generators | 25,564 | 2,741 | 3,604 | +1,047 ps |
 | RA1 slice 0 | 24,550 | 2,801 | 3,382 | +851 ps |
 | RA1 slice 1 | 24,647 | 2,801 | 3,412 | +822 ps |
 | RA2 | 22,048 | 1,863 | 2,856 | +1,041 ps |
-| repair register file | 1,284 | 253 | 453 | +1,040 ps |
-| distribution | 6,933 | 1,316 | 996 | +1,025 ps |
-| access | 4,234 | 617 | 570 | +977 ps |
+| repair register file | 1,284 | 253 | 453 | +999 ps |
+| distribution | 6,933 | 1,316 | 996 | +982 ps |
+| access | 4,234 | 617 | 570 | +945 ps |
 | fuse | 6,104 | 1,153 | 881 | +1,112 ps |
 | fail log | 500 | 50 | 886 | +1,399 ps |
 | top level | 3 | 0 | 0.3 | |
-| sum | 144,318 | 19,631 | 21,521 | |
+| sum | 144,299 | 19,631 | 21,514 | |
 
 ### Full build
 
@@ -391,7 +391,7 @@ step are in `doc/physical.rst`, section 6.
 | RA2 | 23,073, 0 | 0 | +125.5 ps, 0.0 | +45.4 ps, 0.0 | +125.5 ps, `fault_state[1774]` to `slot_released[0]` | +407.7 ps, `fault_state[1774]` to `slot_released[0]` | 30.5% | 22,022 | 0:32:26, 9.7 GB |
 | sequencer, generators | 26,811, 0 | 0 | +252.6 ps, 0.0 | +20.5 ps, 0.0 | none | none | 41.0% | 26,662 | 0:37:39, 10.7 GB |
 | test bus | 6,811, 0 | 0 | +842.1 ps, 0.0 | +22.4 ps, 0.0 | none | none | 22.0% | 6,556 | 0:38:15, 4.8 GB |
-| scheduler | 8,115, 0 | 0 | +55.1 ps, 0.0 | +28.9 ps, 0.0 | +55.1 ps, `run_budget[7]` to `rrf_req` | +362.2 ps, `run_budget[7]` to `rrf_req` | 41.4% | 7,958 | 0:29:31, 5.3 GB |
+| scheduler | 8,145, 0 | 0 | +90.8 ps, 0.0 | +27.9 ps, 0.0 | +90.8 ps, `run_budget[5]` to `rrf_req` | +376.3 ps, `run_budget[5]` to `rrf_req` | 41.2% | 7,989 | 0:24:14, 3.2 GB |
 | access | 5,897, 0 | 0 | +92.3 ps, 0.0 | +31.7 ps, 0.0 | +92.3 ps, `rst_n` to `pready` | +201.6 ps, `rst_n` to `pready` | 21.7% | 5,364 | 0:27:28, 3.1 GB |
 | repair register file | 4,385, 0 | 0 | +117.8 ps, 0.0 | +30.2 ps, 0.0 | +117.8 ps, `req[1]` to `gnt[4]` | +391.2 ps, `req[1]` to `gnt[4]` | 47.6% | 3,570 | 0:23:48, 2.0 GB |
 | fuse | 6,220, 0 | 0 | +119.3 ps, 0.0 | +31.1 ps, 0.0 | +119.3 ps, `rst_n` to `efuse_prog` | +222.0 ps, `rst_n` to `efuse_prog` | 41.9% | 6,168 | 0:27:16, 2.7 GB |
