@@ -248,6 +248,28 @@ def keeps_width(old, new, operator):
     return bool(LOGICAL_LEFT.search(left) and LOGICAL_RIGHT.match(rest.lstrip(" )")))
 
 
+def drops_term(old, new, operator):
+    """The new body is the old one without its last && or || operand. The
+    old body is then a one-bit logical result, so the ternary takes the
+    width that the new body has on its own."""
+    if operator != "drop_term":
+        return False
+    old, new = " ".join(old.split()), " ".join(new.split())
+    if not new or not old.startswith(new) or balance(new) != 0:
+        return False
+    if not re.match(r"^(&&|\|\|)\s*\S", old[len(new):].lstrip()):
+        return False
+    depth = 0
+    for char in old:
+        if char in PAIRS:
+            depth += 1
+        elif char in PAIRS.values():
+            depth -= 1
+        elif char == "?" and depth == 0:
+            return False
+    return True
+
+
 def plan(lines, row, index):
     """(first, last, head, old body, new body, tail) of a row that can be
     switched, or a reason why it cannot."""
@@ -264,7 +286,9 @@ def plan(lines, row, index):
         return "not a runtime expression"
     if not same(old[0], new[0]) or not same(old[2], new[2]):
         return "change outside the expression"
-    if not keeps_width(lines[index], changed[index], row.get("operator", "")):
+    operator = row.get("operator", "")
+    if not (keeps_width(lines[index], changed[index], operator)
+            or drops_term(old[1], new[1], operator)):
         return "width of the expression changes"
     if header_end(lines, index) is None:
         return "no module header"
@@ -386,6 +410,15 @@ def self_check():
     assert switched[5] == "" and SELECTOR_DECLARATION in switched[3]
     text = apply_text(switched, plain, spans, second, 5)
     assert text[3] == switched[3] and text[4:6] == [plain[4], "      & (c & ~d);"], text
+
+    # a dropped && operand is switched, and refused under a top-level ?:
+    lines = ["module sample (input logic a, b, c, output logic y);",
+             "  assign y = a && !b;", "endmodule"]
+    dropped = dict(id="M3", operator="drop_term", old="assign y = a && !b;", new="assign y = a;")
+    assert plan(lines, dropped, 1) == (1, 1, "assign y =", " a && !b", " a", ";")
+    lines[1] = "  assign y = c ? a : a && !b;"
+    guarded = dict(dropped, old="assign y = c ? a : a && !b;", new="assign y = c ? a : a;")
+    assert plan(lines, guarded, 1) == "width of the expression changes"
     print("switch.py self-check passed")
 
 
