@@ -2002,7 +2002,9 @@ and the register file. M24 left when the microcode store was rewritten and
 came back as M82. M30 left because the RA2 area change removed its line, and
 no row restores it. The top-level controller has no unit file list, so its
 files are candidates only when ``--only`` names them, which leaves a draw
-without ``--only`` as it was. The table holds 84 rows.
+without ``--only`` as it was. M93 and M94 were written by hand, with the
+operator ``drop_term``, on the halt enable that DIAG masks and the saturating
+cycle count of the scheduler. The table holds 86 rows.
 
 The catching test of a row is the smallest test known to kill it, on a unit
 bench where the unit has one, because a unit bench builds in a fraction of

@@ -193,18 +193,24 @@ CI, on an 8-CPU machine of another kind, had used 12,749 s of CPU time, so a
 two-CPU run on such a machine would take about twice the time above, close
 to the 90 minutes that CI may take on two CPUs (known issues).
 
-The whole mutant table is not part of CI. On this tree it has 84 rows: the
-71 above, 12 proved equivalent by eqy (`make mutants-proofs`) and M35, the
-only waived row. Its last whole run with the proofs, `make mutants` on the
-first candidate's tree, gave the same verdicts for every row that this tree
-keeps (`dv/mutants/results.rst`, section 7.1).
+The whole mutant table is not part of CI. On this tree it has 86 rows: 73
+with a kill on record, 12 proved equivalent by eqy (`make mutants-proofs`)
+and M35, the only waived row. The CI run above ran 71 of the 73. M93 and M94,
+on the scheduler's halt enable under DIAG and its saturating cycle count,
+were added after it and killed in a run of their own
+(`dv/mutants/results.rst`, section 2). The last whole run of the table with
+the proofs, `make mutants` on the first candidate's tree, gave the same
+verdicts for every row of that run that this tree keeps
+(`dv/mutants/results.rst`, section 7.1).
 
-The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 84
+The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 86
 rows, each run by `make mutants` from one mutated copy in which every row sits
 behind a runtime selector, so that each test model is built once. M42 left
 the table when the fix of design review R-36 replaced its line. Rows M88 to M92 were
 drawn on the lines that the first candidate changed in the RA1 halt, the
 scheduler's status, the controller's BUSY join and the register file.
+M93 and M94 were written by hand on the two scheduler changes made after the
+CI run.
 
 `make -j3 soak` ran the random regression on seeds 101 to 132 on the RTL
 and tests of this tree, three seeds at a time on six CPUs beside the CI run
