@@ -1217,7 +1217,7 @@ The table below gives the behaviour for each error case.
      - FUSE_PROG ends, ERROR.FUSE.
    * - Fail log full
      - Fail not logged, FLOG_STATUS.DROPPED.
-   * - FLOG_DATA read while BUSY is set and STOPPED is not
+   * - FLOG_DATA read while a command runs and STOPPED is not set (15.3)
      - PSLVERR, read data zero.
 
 14. Workload and Metrics
