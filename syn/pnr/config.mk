@@ -45,7 +45,7 @@ export VERILOG_TOP_PARAMS = $(wordlist 2,$(words $(HMB_UNIT_SPEC)),$(HMB_UNIT_SP
 # -----------------------------------------------------------------------------
 # The die of a unit is sized from its cell area, but a unit whose ports
 # outnumber the pin positions on that perimeter needs a lower utilization.
-# The access unit has 2,106 ports, and 40% gives it room for 1,608. The test
+# The access unit has 2,113 ports, and 40% gives it room for 1,608. The test
 # bus has 3,386 ports, and 40% gives it room for 2,468.
 HMB_UTILIZATION_access = 20
 HMB_UTILIZATION_tbus   = 20
