@@ -243,6 +243,8 @@
 #define HMB_FUSE_STATUS_NEXT_MASK     (0x7FFu << HMB_FUSE_STATUS_NEXT_SHIFT)
 #define HMB_FUSE_STATUS_BAD_SHIFT     16u
 #define HMB_FUSE_STATUS_BAD_MASK      (0x7FFu << HMB_FUSE_STATUS_BAD_SHIFT)
+
+/* 256 in the test and pnr builds, 1,024 in the load, sweep and full builds */
 #define HMB_FUSE_RECORDS              256u
 
 /* =============================================================================
