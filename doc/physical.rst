@@ -105,15 +105,15 @@ the same on both. ``make pnr-netlists`` runs the synthesis step of
 ``make pnr`` for every unit in ``PNR_UNIT`` on two cores and writes to
 ``netlists.txt`` in the layout folder a line per unit with the first 16
 digits of the SHA-256 checksum of its ``1_2_yosys.v`` without the attribute
-lines, which carry source line numbers, and the count of its cell lines. It
-was run on the first release candidate (commit 295c0da) and on the two
-earlier trees on which RA1 slice 0, RA2, the sequencer, the scheduler, the
-repair register file, the fuse controller, the distribution, the fail log
-and the collars were laid out, and each of those 24 units gave the same line
-on both trees. After the fixes of design review R-36 to R-40 the scheduler,
-the access unit and the repair register file were laid out again, and the
-other 23 units (the test bus among them) gave the same line on this tree as
-on commit 295c0da.
+lines, which carry source line numbers, and the count of its cell lines.
+RA1 slice 0, RA2, the sequencer, the fuse controller, the distribution, the
+fail log and the collars were laid out on two trees older than the first
+release candidate (commit 295c0da), and each gave the same line there as on
+that commit. The test bus was laid out on commit 295c0da. After the fixes of
+design review R-36 to R-40 the access unit and the repair register file were
+laid out on the RTL of commit 72d1898, on which the units above gave the same
+line as on commit 295c0da. The scheduler was laid out on this release's RTL,
+and every other unit gave the same line there as on commit 72d1898.
 
 In the run on this release's RA1 RTL the two netlists were identical byte for byte.
 Both have 28,115 cells, of which 3,149 are flops, with the same counts for
@@ -1189,9 +1189,10 @@ lists every flow step with its cores. RA1 slice 0, RA2 and the sequencer ran
 with 8 router threads, each beside small units and tests only, and the other
 units with 2 or 3 cores each, one or two at a time. The test bus ran with 3
 cores beside synthesis and tests, at a load of about 13 on eight cores. The
-scheduler, the access unit and the repair register file ran on this tree's
-RTL, three at a time with 2 cores each on six CPUs, beside the CI run on the
-other two and the tests of the fixes.
+access unit and the repair register file ran on the RTL of commit 72d1898,
+three units at a time with 2 cores each on six CPUs, beside the CI run on the
+other two and the tests of the fixes. The scheduler ran on this release's
+RTL.
 
 .. list-table:: Layout run time and peak memory by step group (``make pnr``)
    :header-rows: 1

@@ -365,24 +365,23 @@ from flops, so they cross no unit from port to port. The signoff reports each un
 an output at both corners, or none where the unit has no such path.
 
 Every unit in the table below was laid out with this tree's SDC and flow
-configuration. The scheduler, the access unit and the repair register file,
-whose RTL changed after the first release candidate (commit 295c0da), were
-laid out again on this tree's RTL, three at a time with 2 cores each beside
-the CI run on two CPUs. The test bus ran on the RTL of commit 295c0da, and the
-other units on two earlier trees with the same SDC, whose RTL differs from
-that commit's only in the access unit, the run interface, the top-level
-controller and the value of the ID constant in the package, and whose flow
-configuration lacks only the test bus's utilization line.
-`make pnr-netlists` synthesizes each unit as `make pnr` does and gives the
-checksum of its netlist without the attribute lines, which carry source line
-numbers. For each of the 23 other units (RA1 slice 0, RA2,
-the sequencer, the test bus, the fuse controller, the distribution, the
-fail log and the 16 collars) it gave the same checksum and cell count on this
-tree as on commit 295c0da, and for each but the test bus the same on that
-commit as on the tree of its layout, so each layout stands for this tree. Each large unit (RA1, RA2, the sequencer) was
-routed alone with `PNR_CORES=8`, beside small units with 2 cores and tests
-of at most a few GB. The small units ran one or two at a time with 2 or 3
-cores, apart from the three laid out on this tree.
+configuration, apart from the test bus's utilization line, which the two
+earliest trees lack. The scheduler was laid out on this release's RTL, the
+access unit and the repair register file on the RTL of commit 72d1898, the
+test bus on the RTL of the first release candidate (commit 295c0da), and the
+other units on two earlier trees, whose RTL differs from that commit's only
+in the access unit, the run interface, the top-level controller and the ID
+constant in the package. `make pnr-netlists` synthesizes each unit as
+`make pnr` does and gives its cell count and the checksum of its netlist
+without the attribute lines, which carry source line numbers. It gave every
+unit but the scheduler the same checksum and cell count on this release's
+RTL as on commit 72d1898, and earlier runs gave the same from that RTL back
+to the tree of each layout, so each layout stands for this release. Each
+large unit (RA1, RA2, the sequencer) was routed alone with `PNR_CORES=8`,
+beside small units with 2 cores and tests of at most a few GB. The access
+unit and the repair register file ran with 2 cores each, three units at a
+time beside the CI run on two CPUs, and the other small units of the earlier
+trees one or two at a time with 2 or 3 cores.
 
 Every unit below reached the end of the flow in `make pnr` (figures from
 `syn/pnr_report.py`) with every net routed, no router DRC violation and no
