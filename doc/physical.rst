@@ -1192,7 +1192,7 @@ cores beside synthesis and tests, at a load of about 13 on eight cores. The
 access unit and the repair register file ran on the RTL of commit 72d1898,
 three units at a time with 2 cores each on six CPUs, beside the CI run on the
 other two and the tests of the fixes. The scheduler ran on this release's
-RTL.
+RTL with 3 cores, beside the full build's synthesis and tests.
 
 .. list-table:: Layout run time and peak memory by step group (``make pnr``)
    :header-rows: 1

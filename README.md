@@ -380,7 +380,8 @@ to the tree of each layout, so each layout stands for this release. Each
 large unit (RA1, RA2, the sequencer) was routed alone with `PNR_CORES=8`,
 beside small units with 2 cores and tests of at most a few GB. The access
 unit and the repair register file ran with 2 cores each, three units at a
-time beside the CI run on two CPUs, and the other small units of the earlier
+time beside the CI run on two CPUs, the scheduler with 3 cores beside the
+full build's synthesis and tests, and the other small units of the earlier
 trees one or two at a time with 2 or 3 cores.
 
 Every unit below reached the end of the flow in `make pnr` (figures from
