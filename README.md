@@ -425,8 +425,8 @@ slices as `make pnr` does and found the two netlists the same up to names:
 equal cell counts by type, equal ports, an identical netlist once every name
 but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
 section 2), so the layout of slice 0 stands for slice 1. That run was on an
-earlier tree, and `make pnr-netlists` gave slice 1 the same checksum there as
-on commit 295c0da, the same as slice 0's.
+earlier tree, and `make pnr-netlists` gave slice 1 the same checksum as
+slice 0 on that tree, on commit 295c0da and on this release's RTL.
 
 ## Gate-Level Test
 
