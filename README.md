@@ -432,18 +432,27 @@ on commit 295c0da, the same as slice 0's.
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. On this tree's netlist it passed in 75 s (12 s to build,
-63 s to simulate): power-on ended 306 cycles after reset, and the test ran
-1,677 cycles (reset, fuse sense and load, a March C with a stuck-at fault
-and a repair on two collars of different distances and read latencies, with
-the RTL test's checks), with every checked output known in 1,665 of them.
-`make gls-generic` passed the same test on a flat netlist of Yosys gates in
-an earlier release and was not run again. `make gls-xcheck` makes the flop
-behind `pready` load X in a copy of the same netlist. The X check caught
-`pready` in the first cycle after reset and traced it through the ports of
-the APB and register file modules to that flop
-(`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away) in 44 s (21 s to build,
-23 s to simulate).
+starting at X. The first two runs below used this release's netlist from
+`make synth-pnr`, and the third maps this release's RTL to a netlist of its
+own. The three ran one after another beside other jobs, and the times are
+the wall clock of the make target.
+
+`make gls` passed in 76 s (12 s to build, 64 s to simulate). The busy port
+fell 269 cycles after reset, and the power-on checks ended in cycle 306.
+The test ran 1,677 cycles (reset, fuse sense and load, a March C with a
+stuck-at fault and a repair on two collars of different distances and read
+latencies, with the RTL test's checks), and every checked output was known
+in all 1,665 cycles after reset.
+
+`make gls-xcheck` makes the flop behind `pready` load X in a copy of the
+same netlist. The X check caught `pready` in the first cycle after reset
+and traced it through the ports of the APB and register file modules to
+that flop (`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away), so the target
+succeeded in 23 s (11 s to build, 10 s to simulate).
+
+`make gls-generic` passed the same test, with the same cycle counts, on a
+flat netlist of Yosys gates in 307 s (229 s for the netlist, 27 s to build,
+50 s to simulate).
 
 ## Known Issues
 
