@@ -240,7 +240,8 @@ timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
 pnr half of `make synth`) on this release's RTL, beside the full build's
-synthesis, a unit layout and tests on the same eight CPUs.
+synthesis and the unit netlists of `make pnr-netlists` on the same eight
+CPUs.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
@@ -251,7 +252,7 @@ synthesis, a unit layout and tests on the same eight CPUs.
 | Area | 21,514 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 1,028 s at 0.87 GB, timing 65 s at 0.94 GB, units 39 s at 1.32 GB |
+| Run time, peak memory | netlist 465 s at 0.87 GB, timing 29 s at 0.95 GB, units 16 s at 1.32 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The top level holds the OR gate of the `busy` port, between the
