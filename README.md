@@ -280,9 +280,9 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
-(256 collars, 8 slots) whole on the RTL of the first candidate (commit
-295c0da) and timed it whole,
-beside the pnr build's synthesis, two unit layouts and tests. Before
+(256 collars, 8 slots) whole on this release's RTL and timed it whole,
+beside the pnr build's synthesis, the unit netlists of `make pnr-netlists`,
+`make test-load` and `make soak` on the same eight CPUs. Before
 placement the clocks are ideal, so `syn/timing.tcl` replaces the SDC's input
 delays with the same setup check as a maximum delay from each port, because
 OpenSTA's search grew with the square of the count of ports that carry an
@@ -290,14 +290,14 @@ input delay (`doc/physical.rst`, section 4.6).
 
 | Figure | full build (256 collars, 8 slots) |
 |---|---|
-| Cells | 1,354,204 |
-| Flops | 229,674 |
+| Cells | 1,356,886 |
+| Flops | 229,930 |
 | Macros | 15 |
 | Collar modules | 22, one for each memory geometry of the 256 collars |
-| Area | 206,185 um2 |
+| Area | 206,483 um2 |
 | Worst setup slack | +340.2 ps, no failing endpoint |
 | Worst paths | the functional write data of a collar to its SRAM port, 10 cells deep |
-| Run time, peak memory | netlist 6,176 s at 4.07 GB, timing 512 s at 7.93 GB, units 143 s at 8.08 GB |
+| Run time, peak memory | netlist 2,584 s at 4.07 GB, timing 347 s at 8.01 GB, units 108 s at 8.07 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The worst register paths of the RA1 slices, RA2, the repair register
@@ -307,17 +307,18 @@ the scheduler, at its slot weight or pick registers.
 | Unit | Cells | Flops | Area (um2) | Worst register path slack |
 |---|---|---|---|---|
 | collars | 620,054 | 53,095 | 77,982 | +1,296 ps |
-| test bus | 316,867 | 130,910 | 69,359 | +1,408 ps |
-| scheduler | 71,229 | 6,166 | 8,514 | +592 ps |
+| test bus | 317,838 | 130,910 | 69,415 | +1,419 ps |
+| scheduler | 72,541 | 6,422 | 8,688 | +780 ps |
 | sequencer, generators | 58,822 | 6,865 | 9,212 | +987 ps |
-| RA1 slices 0 to 7, each | 28,409 to 29,069 | 3,149 | 3,862 to 3,908 | +412 to +466 ps |
-| RA2 | 28,435 | 2,180 | 3,648 | +419 ps |
-| repair register file | 8,180 | 1,703 | 2,663 | +847 ps |
-| distribution | 7,942 | 1,490 | 1,135 | +828 ps |
-| access | 6,934 | 865 | 885 | +685 ps |
-| fuse | 6,059 | 1,155 | 878 | +992 ps |
-| fail log | 505 | 53 | 887 | +1,362 ps |
+| RA1 slices 0 to 7, each | 28,528 to 29,155 | 3,149 | 3,863 to 3,918 | +375 to +466 ps |
+| RA2 | 27,688 | 2,180 | 3,629 | +381 ps |
+| repair register file | 8,163 | 1,703 | 2,661 | +962 ps |
+| distribution | 7,942 | 1,490 | 1,135 | +943 ps |
+| access | 7,514 | 865 | 943 | +800 ps |
+| fuse | 6,059 | 1,155 | 878 | +1,044 ps |
+| fail log | 505 | 53 | 887 | +1,313 ps |
 | top level | 3 | 0 | 0.3 | |
+| sum | 1,356,886 | 229,930 | 206,483 | |
 
 Whole-design synthesis leaves out the buffers that the flow would put on the
 constant zero bits above each collar's memory width on `func_rdata`,
