@@ -8,22 +8,17 @@ while the march runs, searches the remaining faults exhaustively in a shared
 RA2 solver, keeps the repair in a repair register file and shifts it into the
 collars over four serial chains with a CRC check.
 
-This tree is the second candidate for release 1.0, and its ID register
-already reads 0x484D4210 and its TAP IDCODE 0x1484D001 (interface
-specification 4.2 and 16.1). It holds the RTL of every feature listed below,
-the interface specification and design notes in `doc/`, the register header
-`sw/hmb_regs.h`, the testbench with its reference model, and the synthesis
-and layout scripts. Tests written from the specification alone found four
-faults in the first candidate (commit 295c0da), which this tree fixes in the
-access unit, the repair register file and the scheduler (design review R-36
-to R-39). Lint, elaboration, the formal proofs, the regression with coverage
-and the mutant rows ran on this tree in CI, and every unit of the pnr build
-was laid out on its RTL or on a tree that gives the same netlist for that
-unit (Place and Route below). The pnr build's synthesis, the gate-level
-test, `make test-load` and `make soak` ran on this tree's RTL. The full
-build's synthesis ran on the RTL of the first candidate and has not run
-again since the fixes, so this tree is not yet called release 1.0 (known
-issues).
+This tree is release 1.0 of Haast-MBISR. Its ID register reads 0x484D4210
+and its TAP IDCODE 0x1484D001 (interface specification 4.2 and 16.1). It
+holds the RTL of every feature listed below, the interface specification and
+design notes in `doc/`, the register header `sw/hmb_regs.h`, the testbench
+with its reference model, and the synthesis and layout scripts. Lint,
+elaboration, the formal proofs, the regression with coverage and the mutant
+rows with a kill on record ran on this tree in CI. Both builds' synthesis,
+the gate-level tests, `make test-load` and `make soak` ran on its RTL, and
+every unit of the pnr build was laid out on its RTL or on a tree that gives
+the same netlist for that unit (Place and Route below), with every net
+routed, no DRC violation and no negative slack at either corner.
 Every figure below names the make target that measured it, and a figure
 taken on an earlier tree says so.
 
@@ -463,7 +458,6 @@ in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
-- This tree is not yet release 1.0. `make synth-full` (the full build's half of `make synth`) ran on the RTL of the first candidate (commit 295c0da) and has not run since the fixes of design review R-36 to R-40 changed the access unit, the repair register file and the scheduler, which the full build contains. It takes one to two hours alone at up to 8 GB, so it could not run beside the layouts and CI runs of these fixes. Its figures below are the first candidate's.
 - CI on two CPUs took 2,778 s here (46 minutes), but this machine runs the regression about twice as fast as the 8-CPU machine of the first candidate's CI figures. On two CPUs of that kind of machine the run would take about 90 minutes, at the limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
