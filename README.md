@@ -150,17 +150,19 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 
 The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The `make test` figures come from
-the clean-clone `.ci/run` of the first release candidate (commit 295c0da),
-whose limits the regression of this tree checks again. `make test-load`
-passed on this tree's RTL (5 passed in 708 s with two jobs, model build
-included, on six CPUs shared with synthesis and tests). Its first FUSE_PROG
-pulse comes from that run, and its March C pair figures from its run on the
-first candidate, whose limit the new run checks again.
+the test items named in each row, run on this tree's RTL with two job slots.
+The RA bench case `report_latency` runs in the item `test_ra_bench[maps]`.
+The rest of `make test` was not run for these figures, and `make nrr` was run
+in full on this tree. `make test-load` passed on this tree's RTL (5 passed in
+708 s with two jobs, model build included, on six CPUs shared with synthesis
+and tests). Its first FUSE_PROG pulse comes from that run, and its March C
+pair figures from its run on the first candidate, whose limit the new run
+checks again.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 1 to 16K words) | at most 16 cycles | One memory: 8 to 15 over the 16 collars, 15 worst (collar 11, distance 6, read latency 3, ENABLE written last), 14 on the 16K-word collar, 11 on the one-word collar. Eight memories started by one REPAIR: 6 + d, 12 worst. Eight memories at distance 3 to 6 with ENABLE written right before CMD: 9 + d, 15 worst. All 21 pairs of the sweep build: 8 to 15, 15 worst (distance 6, read latency 2, ENABLE written last) | `make test` (`test_top[march_c_every_collar]`, `[march_c_full_depth]`, `test_stress[every_read_fails]`, `[worst_pairs_enable_last]`), `make test-load` (`test_pairs[march_c_pairs]`) |
-| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 191 cycles worst, 15 memories at the top level; 26 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
+| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 191 cycles worst, 15 memories at the top level; 25 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
 | Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, also with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse_power_on_load`) |
 | Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,394 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
