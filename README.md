@@ -149,10 +149,9 @@ the test items named in each row, run on this tree's RTL with two job slots.
 The RA bench case `report_latency` runs in the item `test_ra_bench[maps]`.
 The rest of `make test` was not run for these figures, and `make nrr` was run
 in full on this tree. `make test-load` passed on this tree's RTL (5 passed in
-708 s with two jobs, model build included, on six CPUs shared with synthesis
-and tests). Its first FUSE_PROG pulse comes from that run, and its March C
-pair figures from its run on the first candidate, whose limit the new run
-checks again.
+626 s with two jobs, the sweep model build included, beside the full build's
+synthesis), and its first FUSE_PROG pulse and March C pair figures come from
+that run.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -209,10 +208,10 @@ scheduler's status, the controller's BUSY join and the register file.
 M93 and M94 were written by hand on the two scheduler changes made after the
 CI run.
 
-`make -j3 soak` ran the random regression on seeds 101 to 132 on the RTL
-and tests of this tree, three seeds at a time on six CPUs beside the CI run
-on the other two and the pnr synthesis: all 32 passed, 41 to 215 s each, in
-18 minutes with the model build. On the first candidate's RTL a first run
+`make -j3 soak` ran the random regression on seeds 101 to 132 on this
+release's RTL and tests, three seeds at a time beside the full build's
+synthesis: all 32 passed, 42 to 184 s each, in 17 minutes with the model
+build. On the first candidate's RTL a first run
 failed seeds 105, 113, 116 and 129 in the
 testbench. Its DIAG runner took STOPPED, read in the cycles after an ABORT
 that met a stop, as a new stop, and read the fail log, which the register
