@@ -464,12 +464,12 @@ an expected failure. No case is listed in this tree.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
 - When `rst_n` falls less than two `tck` cycles before the TAP sees an acknowledge, and that acknowledge arrives on the edge into Update-DR of a START scan, the new access can take the stale refusal. It then returns ERROR without being performed (interface specification 16.2). The formal harness of the crossing does not model a `clk` reset in mid-traffic.
-- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which a run of the 32 seeds of `make soak` hit twice.
+- The random regression never draws the 16K-word collar for REPAIR (only for TEST and DIAG, in soak seeds), because the model's outcome search and the simulation take too long. It pulses `trst_n` with `tck` stopped just after Update-DR, never in the middle of a scan, and it resets `clk` with a TAP write pending only in idle resets, which the 32 seeds of `make soak` on this release hit nine times, in seven seeds.
 - The cocotbext-jtag driver skips its Run-Test/Idle cycles on every other scan, so two START scans back to back see READY low on every other scan. The tests poll READY or walk the idle cycles themselves.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
 - The pauses that `test_pause` runs to their end use bits 13 and 16 of the pause count, up to 0x12003 cycles. A pause with one of bits 14, 15 or 17 to 31 set is only watched for 8,392 cycles without an OP and then ended by ABORT, because its whole length would take too long to simulate.
 - Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
-- In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
+- In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full` on an earlier tree with this test bus RTL, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
 - Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area in the synthesis step of `make pnr`. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
 - `test_status_timing` checks the switch of CTRL.ABORT_STOP from one side only, with the write placed at the latest cycle that must still count, because no port shows the cycle in which RA1 detects an early abort. An APB read cannot be taken in the cycle after a CMD write completes, so ERROR.CMD is checked as set two cycles after the write, not as clear one cycle after it.
