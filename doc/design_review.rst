@@ -192,7 +192,7 @@ The findings are listed in the table below.
    * - R-33
      - After the test bus was sized to its collars, its layout stopped at pin placement, because its 3,386 ports needed more than the 2,468 pin positions on the edge of a die at 40% utilization.
      - Low
-     - The test bus is laid out at 20% utilization, as the access unit is (``syn/pnr/config.mk``).
+     - The test bus is laid out at 20% utilization, as the access unit is (R-45, ``syn/pnr/config.mk``).
      - ``make pnr PNR_UNIT=tbus`` reached the end with every net routed, no DRC violation, setup +842.1 ps at the slow corner and hold +22.4 ps at the fast corner.
    * - R-34
      - Interface specification 5.1 and 11.5 left five cycles open: when a held command that the microcode rule refuses sets ERROR.CMD, which ends set IRQ.DONE, what ABORT does during power-on, how long a CMD write waits behind the previous command, and when IRQ.DONE is set after an ABORT that holds BUSY one cycle longer.
@@ -244,3 +244,28 @@ The findings are listed in the table below.
      - Low
      - The count saturates at 0xFFFFFFFF, so a longer command reads all ones and the next command counts from zero again (interface specification 4.2). The scheduler parameter ``CYCLE_W`` lets a bench narrow the count, and a saturated narrow count still reads all ones.
      - ``dv/units/sched/test_sched.py`` (a narrowed count below and beyond its limit, and the command after a saturated one).
+   * - R-44
+     - The small layout units with RAM macros needed more hold buffers than the flow's default cap of 20% of the instances, and the hold repair stops the run with an error when it reaches the cap. In a run of the fail log more than half of the instances were hold buffers.
+     - Low
+     - ``syn/pnr/hold.tcl`` passes ``HMB_HOLD_BUFFER_PERCENT`` (100, ``syn/pnr/config.mk``) to the hold repair as its buffer cap.
+     - ``make pnr PNR_UNIT=flog``, ``PNR_UNIT=rrf`` and ``PNR_UNIT=seq`` reached the end with every net routed and no DRC violation, with hold slacks of +29.2 ps, +30.2 ps and +20.5 ps at the fast corner. The fail log and the sequencer ran on an earlier tree and the repair register file on the RTL of commit 72d1898, and ``make pnr-netlists`` shows that each of these trees gives the same netlist as this release's RTL.
+   * - R-45
+     - The access unit has 2,111 ports, but the edge of a die at 40% utilization has only 1,608 pin positions.
+     - Low
+     - The access unit is laid out at 20% utilization (``syn/pnr/config.mk``).
+     - ``make pnr PNR_UNIT=access`` on the RTL of commit 72d1898, which ``make pnr-netlists`` shows gives the same netlist as this release's RTL, reached the end at 21.7% utilization with every net routed, no DRC violation, setup +92.3 ps at the slow corner and hold +31.7 ps at the fast corner.
+   * - R-46
+     - With the input delays taken from the ideal clock edge, every input that reaches a register with little logic was charged the unit's whole clock latency at the hold check. The test bus, whose hop pipelines sample unit inputs directly, stopped in clock tree synthesis. Its hold repair found 3,517 endpoints below the 10 ps hold margin, the worst at -268 ps, and reached its cap after 18,908 buffers (+32% area) with -114 ps left.
+     - Medium
+     - Once a unit has its clock tree, ``syn/pnr/hold.tcl`` takes every input delay from the clock arrival at the unit's earliest register clock pin (``set_input_delay -reference_pin``), chosen again before each repair, and ``syn/pnr/signoff.tcl`` does the same on the extracted parasitics. The port-to-port paths that the reference would charge with the unit's own clock latency are handled by R-31.
+     - ``make pnr PNR_UNIT=tbus`` on the test bus before its sizing (R-28), on an earlier tree, found 205 endpoints below the margin, the worst at +0.1 ps, and repaired them with 205 buffers (+0.4% area) to +10.0 ps (physical design notes, section 3.3). After the sizing, ``make pnr PNR_UNIT=tbus`` on the first candidate's RTL (commit 295c0da) reached the end with hold +22.4 ps at the fast corner.
+   * - R-47
+     - The 16 collars laid out under one wrapper had 6,735 ports, which needed a die at 10% utilization, and the routing grid of that die did not fit the machine's memory.
+     - Medium
+     - Each collar is a layout unit of its own (``hmb_pnr_collar``, ``PNR_UNIT=collar_0`` to ``collar_15``), with its collar ID tied to ``INDEX`` and its own chain input and output.
+     - ``make pnr PNR_UNIT=collar_0`` to ``PNR_UNIT=collar_15``, on earlier trees that ``make pnr-netlists`` shows give the same netlists, each reached the end with every net routed and no DRC violation, at 1.2 GB to 3.2 GB peak in detailed routing (physical design notes, section 6).
+   * - R-48
+     - In the routed sequencer unit the write address of a tag history macro missed hold by 9.6 ps (TNS -59.1 ps) at signoff with the 10 ps margin. The macro's clock pin sits behind five clock tree buffers, and its clock arrival moved by about 20 ps between the global routing estimate, on which the last repair works, and the extracted parasitics.
+     - Medium
+     - ``syn/pnr/hold.tcl`` adds 25 ps of hold uncertainty at the clock pins of the RAM macros before each repair and removes it afterwards, so the repair buffers the paths into the macros for 35 ps. The written SDC and the signoff check them without the uncertainty, and the clock is not changed.
+     - ``make pnr PNR_UNIT=seq``, on an earlier tree that ``make pnr-netlists`` shows gives the same netlist, ended with a hold slack of +20.5 ps at the fast corner (physical design notes, section 3.3).
