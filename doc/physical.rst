@@ -537,22 +537,23 @@ geometry.
    * - Figure
      - Value
    * - Cells, flops, macros
-     - 144,103, 19,617, 8
+     - 144,299, 19,631, 8
    * - Area
-     - 21,492 um2
+     - 21,514 um2
    * - Worst setup slack, slow corner, before placement
      - +516.1 ps, no failing endpoint
    * - Worst paths
      - The functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep
    * - Netlist step
-     - 1,933 s, 0.83 GB peak
+     - 465 s, 0.87 GB peak
    * - Timing step, unit step
-     - 43 s and 24 s, 0.94 GB and 1.32 GB peak
+     - 29 s and 16 s, 0.95 GB and 1.32 GB peak
 
 These are the figures of this release's RTL, taken on a machine shared with
-the full build's synthesis, layout runs and tests. The synthesis runs of
-section 3.5 and the before and after figures of sections 4.1 to 4.8 were
-taken on the trees of those changes, which are earlier than this release's.
+the full build's synthesis and the unit netlists of ``make pnr-netlists``.
+The synthesis runs of section 3.5 and the before and after figures of
+sections 4.1 to 4.8 were taken on the trees of those changes, which are
+earlier than this release's.
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
