@@ -158,7 +158,7 @@ The findings are listed in the table below.
      - In the routed sequencer unit (``make pnr PNR_UNIT=seq``) the path from input ``uc_elem`` to output ``uc_rdata`` missed setup by 58.4 ps (TNS -385.6 ps). The store was read through its multiplexer from the register file's address in the same cycle, and the register file built the byte-masked write word from that read and sent it back, so one cycle held a path from the access unit through the sequencer and back, although the two sit apart in the chip.
      - Medium
      - The register file drives ``uc`` from registers, and the sequencer merges the write strobes itself and registers the readback. A microcode read has three wait states on APB, and a write reaches the store one cycle after it is taken. A held command is sent on ``uc.ready_next``, so the hold after a microcode write stays at four cycles. The other input-to-output paths of the layout wrappers are listed in the physical design notes, section 3.5, with their budgets in ``syn/hmb_top.sdc``.
-     - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq`` on this release routed every net with no DRC violation, a setup slack of +252.6 ps at the slow corner, a hold slack of +20.5 ps at the fast corner and no input-to-output path at either corner.
+     - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq``, on an earlier tree that ``make pnr-netlists`` shows gives the same netlist as this release's RTL, routed every net with no DRC violation, a setup slack of +252.6 ps at the slow corner, a hold slack of +20.5 ps at the fast corner and no input-to-output path at either corner.
    * - R-27
      - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
      - Medium
@@ -173,7 +173,7 @@ The findings are listed in the table below.
      - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
      - Medium
      - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
-     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On this release's RTL and SDC, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps and +29.2 ps). These runs show that both units complete when each is routed alone.
+     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On an earlier tree with this release's SDC, which ``make pnr-netlists`` shows gives the same netlists as this release's RTL, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps and +29.2 ps). These runs show that both units complete when each is routed alone.
    * - R-30
      - In the routed RA1 slice 0 (``make pnr PNR_UNIT=ra1_0``) the path from input ``abort_stop_en`` through one AND gate to output ``halt`` missed setup by 57.8 ps at the slow corner. CTRL.ABORT_STOP passed the register file, the scheduler and RA1 into the sequencer's end decision in one cycle, and the scheduler passed its STOPPED and BUSY status on in the same cycle from their sources in other units. The path was also charged the unit's own clock latency, because its input delay starts at the earliest register clock (190 ps into the tree) while its output delay keeps the ideal edge.
      - Medium

@@ -250,8 +250,9 @@ on, and the extracted parasitics. ``syn/pnr/hold.tcl`` therefore adds 25 ps
 of hold uncertainty at the clock pins of the RAM macros before each repair
 and removes it afterwards. The repair then buffers the paths into the macros
 for 35 ps, while the written SDC and the signoff check them without the
-uncertainty. The clock is not changed. With this margin the sequencer layout
-of this release ended with +20.5 ps of hold slack at the fast corner.
+uncertainty. The clock is not changed. With this margin the sequencer
+layout, run on an earlier tree that gives the same netlist (section 2),
+ended with +20.5 ps of hold slack at the fast corner.
 
 The first stage of every hop pipeline of the test bus samples a unit input
 with no logic in between. With the ideal edge that unit stopped in clock tree
@@ -1133,9 +1134,10 @@ The layout wrapper of the test bus keeps the full ``fail_t`` hop ports, so
 the collar ID and the bits above each memory's width are unconnected input
 ports of the unit. After the change the unit's 3,386 ports no longer fitted
 the edge of a die at 40% utilization, so it is laid out at 20%. In
-``make pnr PNR_UNIT=tbus`` on this release's RTL it had 6,556 instances and
-reached the end with setup +842.1 ps at the slow corner and hold +22.4 ps at
-the fast corner.
+``make pnr PNR_UNIT=tbus`` on the first candidate's RTL (commit 295c0da),
+which gives the same netlist as this release's (section 2), it had 6,556
+instances and reached the end with setup +842.1 ps at the slow corner and
+hold +22.4 ps at the fast corner.
 
 5. Gate-Level Test
 ==================
@@ -1184,10 +1186,10 @@ The layout runs share the machine with other builds. At a load of 25 to 30 on
 eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
 wall time by the same factor. The cores column of the step table shows this.
 
-The units of the layout table ran as listed below, with the
-wall time and peak memory of each group of flow steps. ``make pnr-report``
-lists every flow step with its cores. RA1 slice 0, RA2 and the sequencer ran
-with 8 router threads, each beside small units and tests only, and the other
+The units of the layout table ran on the trees given in section 2, as
+listed below with the wall time and peak memory of each group of flow steps.
+``make pnr-report`` lists every flow step with its cores. RA1 slice 0, RA2
+and the sequencer ran with 8 router threads, each beside small units and tests only, and the other
 units with 2 or 3 cores each, one or two at a time. The test bus ran with 3
 cores beside synthesis and tests, at a load of about 13 on eight cores. The
 access unit and the repair register file ran on the RTL of commit 72d1898,
