@@ -115,14 +115,14 @@ laid out on the RTL of commit 72d1898, on which the units above gave the same
 line as on commit 295c0da. The scheduler was laid out on this release's RTL,
 and every other unit gave the same line there as on commit 72d1898.
 
-In the run on this release's RA1 RTL the two netlists were identical byte for byte.
-Both have 28,115 cells, of which 3,149 are flops, with the same counts for
-each of the 50 cell types and the same 13 ports. eqy proved all 4,038
-partitions equivalent. The run took 39 minutes, of which the proof took 34,
-and its processes together peaked at about 1.4 GB.
-That run was on an earlier tree, on which ``make pnr-netlists`` gave
-``ra1_1`` the same line as on commit 295c0da, and the same checksum as
-``ra1_0``.
+``make pnr-ra1-same`` ran on an earlier tree, where the two netlists were
+identical byte for byte. Both have 28,115 cells, of which 3,149 are flops,
+with the same counts for each of the 50 cell types and the same 13 ports.
+eqy proved all 4,038 partitions equivalent. The run took 39 minutes, of
+which the proof took 34, and its processes together peaked at about 1.4 GB.
+``make pnr-netlists`` gave ``ra1_1`` the same checksum and cell count as
+``ra1_0`` on that tree, on commit 295c0da, on commit 72d1898 and on this
+release's RTL.
 
 3. Constraints
 ==============
