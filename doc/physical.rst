@@ -1153,10 +1153,12 @@ control output must be known from the first cycle after reset.
 ``dv/gls/README.rst`` describes the test in full.
 
 On the netlist of this release's ``make synth-pnr`` run, ``make gls``
-passed. Power-on ended 306 cycles after reset, and the test ran 1,677 cycles
-with every checked output known in the 1,665 cycles after reset. ``make gls-generic`` runs the same test on a flat netlist of
-Yosys gates in about 15 minutes, so that an X source can be found without the
-flow's synthesis.
+passed in 76 s (12 s to build, 64 s to simulate). The ``busy`` port fell 269
+cycles after reset, and the power-on checks ended in cycle 306. The test ran
+1,677 cycles, with every checked output known in all 1,665 cycles after
+reset. ``make gls-generic`` runs the same test on a flat netlist of Yosys
+gates, so that an X source can be found without the flow's synthesis. On
+this release's RTL it passed in 307 s.
 
 6. Layout Run Time
 ===================
