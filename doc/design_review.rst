@@ -73,12 +73,12 @@ The findings are listed in the table below.
      - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
      - Medium
      - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
-     - In ``make synth-pnr`` the worst register-to-register paths of the two RA1 slices have +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
+     - In ``make synth-pnr`` on an earlier tree the worst register-to-register paths of the two RA1 slices had +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build failed the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
    * - R-10
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. The test bus has 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
+     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. On an earlier tree the test bus had 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
@@ -153,7 +153,7 @@ The findings are listed in the table below.
      - Pre-placement timing of ``make synth-pnr`` missed the 2.083 ns clock by 467 ps on three paths from ``out_valid_q`` of the slot 0 address generator, to a fail log macro data pin and to two RA1 slice 0 flops. That flop cleared every bit of ``afail.bits`` behind it, so it drove the whole data width through two or three cells.
      - Medium
      - The bits are cleared ahead of their register by the accept term, and ``out_valid_q`` drives the valid flag alone. The fail path latency is unchanged, and ``bits`` is still zero in every cycle without an accepted word.
-     - ``make synth-pnr``, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
+     - ``make synth-pnr`` on the tree of the fix, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
    * - R-26
      - In the routed sequencer unit (``make pnr PNR_UNIT=seq``) the path from input ``uc_elem`` to output ``uc_rdata`` missed setup by 58.4 ps (TNS -385.6 ps). The store was read through its multiplexer from the register file's address in the same cycle, and the register file built the byte-masked write word from that read and sent it back, so one cycle held a path from the access unit through the sequencer and back, although the two sit apart in the chip.
      - Medium
