@@ -73,12 +73,12 @@ The findings are listed in the table below.
      - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
      - Medium
      - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
-     - In ``make synth-pnr`` on an earlier tree the worst register-to-register paths of the two RA1 slices had +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build failed the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
+     - In ``make synth-pnr`` on an earlier tree the worst register-to-register paths of the two RA1 slices had +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build failed the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` on a tree before the first candidate (commit 295c0da) timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
    * - R-10
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. On an earlier tree the test bus had 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
+     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. On an earlier tree the test bus had 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` on a tree before the first candidate (commit 295c0da) it had 316,849 cells and 130,910 flops.
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
@@ -163,12 +163,12 @@ The findings are listed in the table below.
      - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
      - Medium
      - Before placement the clocks are ideal and every ``clk`` register captures on the rising edge, so ``syn/timing.tcl`` replaces the input delays of the SDC by the equivalent maximum delay from the ports (1,458 ps on ``clk``). Ports that another constraint names, and clocks with falling-edge registers, keep their input delays. The layout flow keeps the SDC as it is.
-     - The timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 402 s and gave the same worst slack (+1,126.8 ps) and register-to-register slack (+1,419.0 ps) as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr`` give the same timing report with and without the conversion. The timing step of ``make synth-full`` took 577 s at 7.92 GB and gave a worst slack of +340.2 ps with no failing endpoint.
+     - On a tree before the first candidate (commit 295c0da), the timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 402 s and gave the same worst slack (+1,126.8 ps) and register-to-register slack (+1,419.0 ps) as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr`` gave the same timing report with and without the conversion. The timing step of ``make synth-full`` took 577 s at 7.92 GB and gave a worst slack of +340.2 ps with no failing endpoint.
    * - R-28
      - In the full build every last-hop stage, leaf merge register and branch stage of the test bus carried the whole 144-bit fail word and the collar ID, although most memories are 16 to 72 bits wide and a collar's ID is fixed by its position. The test bus took 140,272 flops, 122,832 of them fail word registers, and 88,997 um2, more than the 256 collars together.
      - Medium
      - A collar's last-hop stages hold its valid, last and tag bits and its own memory width. The leaf puts the collar ID on the word where it enters the merge, and the merge, branch, group and root registers hold the widest memory they serve. The fail lane carries the same word in the same cycle. ``a_fail_in_width`` checks that a collar's word carries its own ID and no bit above its width.
-     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gives the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (physical design notes, section 4.8). In the whole full build of ``make synth-full`` the test bus has 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
+     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. On a tree before the first candidate (commit 295c0da), ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gave the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (physical design notes, section 4.8). In the whole full build of ``make synth-full`` on that tree the test bus had 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
    * - R-29
      - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
      - Medium

@@ -1001,18 +1001,20 @@ first worst-slack search.
      - +1,419 ps
      - +1,419.0 ps
 
-``make synth-full`` on the RTL after the area changes of sections 4.4, 4.5
-and 4.8 then timed the whole full build for the first time. Its timing step
-took 577 s at 7.92 GB peak for 1,354,411 cells, with a worst setup slack of
-+340.2 ps and no failing endpoint.
+``make synth-full`` on a tree before the first candidate (commit 295c0da),
+after the area changes of sections 4.4, 4.5 and 4.8, then timed the whole
+full build for the first time. Its timing step took 577 s at 7.92 GB peak
+for 1,354,411 cells, with a worst setup slack of +340.2 ps and no failing
+endpoint.
 
 4.7 Top-level glue
 ------------------
 
 The top level of the full build held 60,674 cells and no flop in ``make
-synth-full`` (4,423 um2). Every collar has ``PORT_DW`` (144) bits of
-``func_rdata``, ``mem_wdata`` and ``mem_wmask``, and the bits above the width
-of its memory are constant zero, as the specification requires. Synthesis
+synth-full`` on a tree before the first candidate (4,423 um2). Every collar
+has ``PORT_DW`` (144) bits of ``func_rdata``, ``mem_wdata`` and
+``mem_wmask``, and the bits above the width of its memory are constant
+zero, as the specification requires. Synthesis
 propagates these constants out of the collar modules and maps them to one tie
 cell per module. The flow then puts a ``BUFx2`` between the tie cell and every
 port bit that it drives (``SYNTH_INSBUF``). The 20,224 bits above the memory
@@ -1029,10 +1031,11 @@ Without the buffers the pnr build lost 6,244 cells in ``make synth-pnr``,
 because the units also drop the buffers of their own constant and
 pass-through port bits. The figures are listed below. The flops are
 unchanged, and the worst path of the APB address into the sequencer is one
-buffer shorter. In the full build's ``make synth-full`` after the change its
-top level kept only its two tie cells. ``make gls`` passed on
-the pnr netlists with and without the buffers, with power-on done after 305
-cycles and 1,676 cycles in all in both.
+buffer shorter. In the full build's ``make synth-full`` after the change,
+on a tree before the first candidate, its top level kept only its two tie
+cells. ``make gls`` passed on the pnr netlists with and without the
+buffers, with power-on done after 305 cycles and 1,676 cycles in all in
+both.
 
 .. list-table:: Pass-through buffers in ``make synth-pnr``
    :header-rows: 1
@@ -1123,12 +1126,12 @@ and from 23,986 um2 to 23,762 um2, and its worst setup slack from +480 ps to
 In the full build the test bus lost 22% of its area and 6.6% of its flops.
 Every leaf of the full build serves one 144-bit memory, so the leaf merge
 registers and branch stages keep the full width. In the netlist after the
-change they hold 91,700 of the 130,952 flops, and the last-hop stages 16,200.
+change they held 91,700 of the 130,952 flops, and the last-hop stages 16,200.
 The synthesis of the full unit took 2,206 s at 1.93 GB peak on the shared
 machine. Its timing step was stopped before it finished. In the whole full
-build of ``make synth-full`` after the change the test bus held 316,849
-cells, 130,910 flops and 69,362 um2, and its worst register path kept
-+1,390 ps.
+build of ``make synth-full`` after the change, on a tree before the first
+candidate, the test bus held 316,849 cells, 130,910 flops and 69,362 um2,
+and its worst register path kept +1,390 ps.
 
 The layout wrapper of the test bus keeps the full ``fail_t`` hop ports, so
 the collar ID and the bits above each memory's width are unconnected input
