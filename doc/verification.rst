@@ -2235,27 +2235,21 @@ At its end ``.ci/run`` prints the exit status and time of every target, its
 wall time, the CPUs it saw and the CPU time of every process it waited for.
 Every target is stopped after 90 minutes.
 
-A clean-clone run of this tree with an empty HOME on two CPUs of an 8-core
-machine (``taskset -c 0,1``) took 2,778 s with 5,483 s of CPU time (lint
-338 s, elab 557 s and formal 38 s in series, test 2,712 s, coverage 49 s,
-mutants-kills 1,430 s) and passed all 337 checks, while the other six CPUs
-ran layouts, synthesis and tests. A second clean-clone run, on all eight CPUs
-with nothing else running, took 852 s with 5,705 s of CPU time (lint 212 s,
-elab 277 s, formal 62 s, test 778 s, coverage 47 s, mutants-kills 381 s) and
-passed the same 337 checks. Before the mutant target was
-limited to the rows with a kill on record, a clean-clone run of the first
-release candidate took 973 s on 8 CPUs of the same machine with 6,709 s of
-CPU time, of which the eqy proofs of the survivors took about 580 s. The
-same tree had taken 1,789 s with 12,749 s of CPU time on an 8-CPU machine
-of another kind, so CPU times from different machines differ by about a
-factor of two. A
-clean-clone run with an empty HOME on two CPUs (``taskset -c 0,1``,
-``HMB_JOBS=2``, ``nice -n 10``) of an earlier tree took 3,636 s with 6,212 s of CPU time (lint
-610 s, elab 628 s and formal 45 s in series, test 3,572 s, coverage 30 s,
-mutants 3,227 s) and passed all 275 checks, on a machine shared
-with other builds at a load average of 11 to 22. An older release's clean-clone run on two CPUs (``taskset -c
-0,1``) took 4,659 s with 9,189 s of CPU time (lint 538 s, elab 697 s and
-formal 53 s in series, test 4,598 s, coverage 41 s, mutants 3,491 s).
+The run time of the CI run of this tree is given in the README, section
+Verification Results. Before the mutant target was limited to the rows with
+a kill on record, a clean-clone run of the first release candidate took
+973 s on all eight CPUs of an 8-core machine with 6,709 s of CPU time, of
+which the eqy proofs of the survivors took about 580 s. The same tree had
+taken 1,789 s with 12,749 s of CPU time on an 8-CPU machine of another
+kind, so CPU times from different machines differ by about a factor of two.
+A clean-clone run with an empty HOME on two CPUs (``taskset -c 0,1``,
+``HMB_JOBS=2``, ``nice -n 10``) of an earlier tree took 3,636 s with
+6,212 s of CPU time (lint 610 s, elab 628 s and formal 45 s in series, test
+3,572 s, coverage 30 s, mutants 3,227 s) and passed all 275 checks, on a
+machine shared with other builds at a load average of 11 to 22. An older
+release's clean-clone run on two CPUs (``taskset -c 0,1``) took 4,659 s
+with 9,189 s of CPU time (lint 538 s, elab 697 s and formal 53 s in series,
+test 4,598 s, coverage 41 s, mutants 3,491 s).
 
 The flow of an older release, whose mutant target built a model for
 each row with a kill on record and ran only those rows, took 2,581 s on 8
@@ -2398,9 +2392,8 @@ as well.
 
 The per-unit figures below were measured with the coverage models and
 report of ``make coverage`` over the runs of the four builds, with every run
-passing, on an earlier tree. In the CI run of this release, ``make coverage``
-gave 99.1% of lines (3,031 of 3,057) and 98.2% of branch arms (1,643 of
-1,673), with 42 lines excluded and every cover point bin hit.
+passing, on an earlier tree. The totals of ``make coverage`` in the CI run
+of this tree are given in the README, section Verification Results.
 
 .. list-table:: Coverage by unit (make coverage)
    :header-rows: 1
@@ -2516,5 +2509,6 @@ The SVA counterparts are ``a_follow_onehot`` and ``a_op_from_owner``
 The target fails unless every run ends in PASS. A failed, unknown or
 timed-out run, or one that did not start, fails it. The status of each run
 is written to ``build/sby/summary.txt``. On an earlier tree the five runs
-passed, and ``make formal`` took 152 s with the runs one after another. In
-the CI run of this release they passed in 92 s beside the other targets.
+passed, and ``make formal`` took 152 s with the runs one after another.
+Their time in the CI run of this tree is given in the README, section
+Verification Results.
