@@ -43,7 +43,8 @@ The builds used are listed below.
        ``test_stress.py``, ``test_sequencer.py``, ``test_chain_remap.py``,
        ``test_chain_timing.py``, ``test_pause.py``, ``test_small_memory.py``,
        ``test_status_timing.py``, ``test_commands.py``, ``test_microcode.py``,
-       ``test_must_repair.py``, ``test_mutant_kills.py``, ``test_diag.py``
+       ``test_must_repair.py``, ``test_mutant_kills.py``, ``test_diag.py``,
+       ``test_busy_edges.py``, ``test_limits.py``, ``test_spec_probes.py``
    * - test, every option 0
      - ``rtl/hmb_test.f``
      - 16, one per collar
