@@ -1952,16 +1952,55 @@ The design review cases covered at the top level are listed below.
      - ``end_to_end_repair``, ``abort_and_commands``, ``abort_repair_third_round``
    * - R-13
      - ``tap_resets``, ``tap_reset_mid_march``
+   * - R-14
+     - ``fuse_cut_early_pulses``, ``fuse_cut_late_pulses``
+   * - R-15
+     - ``tap_registers``
+   * - R-16
+     - ``rrf_cmd_beyond_memory``, ``tap_rrf_cmd_beyond_memory``
+   * - R-17
+     - ``march_c_pairs``, ``attribution_pairs``
+   * - R-18
+     - ``every_read_fails``, ``worst_pairs_enable_last``, ``march_c_every_collar``, ``march_c_full_depth``, ``slots_and_budget``
+   * - R-19
+     - ``march_c_every_collar``, ``fail_attribution``
+   * - R-20
+     - ``fuse_cut_early_pulses``, ``fuse_cut_late_pulses``, ``fuse_full_array``
+   * - R-21
+     - ``test_tap_first_access``, ``tap_power_on_request_high``, ``tap_resets``
+   * - R-22
+     - ``test_power_on_initial_state``
+   * - R-26
+     - ``uc_store_readback``
+   * - R-28
+     - ``test_top.py``, ``test_stress.py``, ``test_diag.py``
    * - R-30
      - ``early_abort_stop``, ``abort_stop_timing``, ``diag_stop_status``, ``power_on_busy``
    * - R-32
      - ``command_in_last_busy_cycle``, ``command_in_first_idle_cycle``, ``command_at_first_idle_read``, ``command_before_first_idle_read``
+   * - R-34
+     - ``microcode_rule_at_the_write``, ``abort_at_the_end``, ``power_on_abort_resume``, ``second_command_while_held``, ``idle_commands_change_nothing``
+   * - R-35
+     - ``resume_at_the_stop_edges``, ``resume_two_before_stopped``, ``resume_one_before_stopped``
+   * - R-36
+     - ``rrf_cmd_absent_collar``
+   * - R-37
+     - ``first_start_after_skip``, ``first_start_after_three_skips``
+   * - R-38
+     - ``abort_at_report``
+   * - R-39
+     - ``repair_from_a_start_word``, ``fuse_prog_beyond_spare_counts``
+   * - R-40
+     - ``rrf_write_before_empty_run``, ``rrf_write_right_before_repair``
    * - R-42
      - ``early_abort_diag``, ``early_abort_diag_resume``
 
 R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
-there alone. R-9 and R-10 are covered by synthesis runs and R-13 also by the
-formal proof of the crossing. R-43 is covered on the scheduler unit bench.
+there alone. The cases of R-14, R-17 and R-20 run on the sweep build under
+``make test-load``. R-9, R-10, R-25 and R-27 are covered by synthesis runs, R-23
+and R-24 by ``make elab`` and the gate-level runs, and R-29, R-31, R-33 and
+R-44 to R-48 by layout runs. R-13 is also covered by the formal proof of the
+crossing. R-43 is covered on the scheduler unit bench.
 
 8. Mutants
 ==========
