@@ -8,8 +8,8 @@ Physical Design
 The pnr build (16 collars, two slots) synthesizes to about 144,000 cells in
 ``make synth-pnr`` (section 4). The requirements take a design past 40,000
 cells through layout at reduced sizes or unit by unit, and the pnr build is
-laid out unit by unit. Routed flat, the build would need far more memory than
-a shared 24 GB machine holds and about seven hours of routing on eight cores.
+laid out unit by unit. A single RA1 slice, RA2 or sequencer unit already
+takes 9.7 GB to 12.0 GB in detailed routing (section 6).
 
 Every unit runs through the stock OpenROAD flow for ASAP7 from one
 configuration (``syn/pnr/config.mk``) and one SDC (``syn/hmb_top.sdc``). The
