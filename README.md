@@ -79,7 +79,7 @@ The items below are implemented in RTL and exercised by the top-level tests.
   names a row or IO beyond its memory.
 - Diagnosis (DIAG) one memory at a time with a 128-entry fail log, stop on the
   nth fail with nothing in flight discarded, RESUME from the first operation
-  not issued, and a dump over either access port.
+  not issued (design review R-1), and a dump over either access port.
 - APB4 register file, an IEEE 1149.1 TAP (IDCODE, BYPASS, REG_ACCESS) with a
   four-phase crossing to the register file whose synchronizer inputs are all
   driven from flops, and a C register header (`sw/hmb_regs.h`). A request
