@@ -140,10 +140,13 @@ Python 3.11. The Python packages are pinned in `dv/requirements.txt`.
 | `make coverage` | merge and report of the line, branch and cover point data that `make test` writes (run `make test` first) |
 | `make synth` | OpenROAD flow synthesis of the pnr and full builds, one module per unit, with pre-placement timing at the slow corner |
 | `make pnr` | unit-by-unit layout of the pnr build (`make pnr PNR_UNIT=<unit>` for one unit), reported by `syn/pnr_report.py` |
+| `make pnr-report` | the layout and step tables of `syn/pnr_report.py` for the units in `PNR_UNIT`, from the runs in the layout folder |
+| `make pnr-lint` | Verilator `-Wall` and slang on every layout wrapper with the pnr build (part of `make lint`) |
 | `make pnr-netlists PNR_UNIT="<units>"` | the synthesis step of `make pnr` for each unit, with a checksum of its netlist, to show that a layout of one tree stands for another |
 | `make pnr-ra1-same` | the netlists of the two RA1 slices compared and proved equivalent by eqy |
 | `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=<build>` | synthesis and pre-placement timing of one layout unit with a chosen build, used for the full build |
 | `make gls` | the synthesized pnr netlist in Icarus from X, with the X check of the control outputs and one top-level test (`make gls-rtl` runs the same test on the RTL, `make gls-generic` on a flat netlist of Yosys gates) |
+| `make gls-xcheck` | `make gls` on a copy of the netlist whose flop behind `pready` loads X, which the X check must catch and trace to that flop |
 | `bash .ci/run` | the CI flow: lint, elab, formal, test, coverage and `mutants-kills` from a clean clone |
 
 ## Measured Results
