@@ -334,13 +334,9 @@ build still serves one 144-bit collar, so the leaf merge and branch
 registers stay at full width (the known issues).
 
 `make synth-unit SYNTH_UNIT=<unit> SYNTH_BUILD=full` synthesizes and times
-one layout unit of the full build alone. Run on an earlier tree with the
-test bus RTL of this tree, it gave 318,172 cells, 130,952 flops and
-69,453 um2 in 2,206 s of synthesis, where the test bus RTL before it was
-sized to its collars gave 462,130 cells, 140,272 flops and 88,997 um2. The
-timing step on that earlier netlist took 4,951 s with the SDC's input delays
-and 402 s with the maximum delays that `syn/timing.tcl` now sets, with the
-same slack.
+one layout unit of the full build alone. Its runs on the test bus, before
+and after the sizing, are given in `doc/physical.rst`, sections 4.6 (timing)
+and 4.8 (synthesis).
 
 ## Place and Route
 
