@@ -73,12 +73,12 @@ The findings are listed in the table below.
      - Masking 144 bits, counting them and extracting four indices in one RA1 stage takes about 3 ns at the slow corner.
      - Medium
      - Extraction is split into per-group counts and indices and a group merge, and the must-repair drop moves to the update stage.
-     - In ``make synth-pnr`` the worst register-to-register paths of the two RA1 slices have +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build fails the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
+     - In ``make synth-pnr`` on an earlier tree the worst register-to-register paths of the two RA1 slices had +829 ps and +819 ps of slack at the slow corner before placement (24 cells), and no endpoint of the build failed the 2.083 ns period. An earlier ``make synth-full`` run gave the eight RA1 slices of the full build 31,764 to 32,951 cells and 3,149 flops each. With the timing step of R-27, ``make synth-full`` on a tree before the first candidate (commit 295c0da) timed the whole full build with a worst slack of +340.2 ps and no failing endpoint.
    * - R-10
      - Distance stages that carried all eight lanes to every collar cost about 600,000 flops at 256 collars.
      - Medium
      - Each leaf node forwards one lane per collar, and distance stages sit on shared branches in the full build.
-     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. The test bus has 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` it has 316,849 cells and 130,910 flops.
+     - The test bus cell counts of both builds after the sizing of R-28 are given in the physical design notes, section 4.8. On an earlier tree the test bus had 5,417 cells and 2,858 flops in ``make synth-pnr``, and 318,172 cells and 130,952 flops in ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full``. In the whole full build of ``make synth-full`` on a tree before the first candidate (commit 295c0da) it had 316,849 cells and 130,910 flops.
    * - R-11
      - The RA2 deadline had been moved from the last fail to the march end, which differ by about N cycles for an early stuck-at cell.
      - Medium
@@ -153,27 +153,27 @@ The findings are listed in the table below.
      - Pre-placement timing of ``make synth-pnr`` missed the 2.083 ns clock by 467 ps on three paths from ``out_valid_q`` of the slot 0 address generator, to a fail log macro data pin and to two RA1 slice 0 flops. That flop cleared every bit of ``afail.bits`` behind it, so it drove the whole data width through two or three cells.
      - Medium
      - The bits are cleared ahead of their register by the accept term, and ``out_valid_q`` drives the valid flag alone. The fail path latency is unchanged, and ``bits`` is still zero in every cycle without an accepted word.
-     - ``make synth-pnr``, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
+     - ``make synth-pnr`` on the tree of the fix, with no failing endpoint, a worst slack of 498.4 ps and 887.4 ps on the worst path from the address generator into RA1 slice 0. ``test_seq.py`` and ``test_top.py``.
    * - R-26
      - In the routed sequencer unit (``make pnr PNR_UNIT=seq``) the path from input ``uc_elem`` to output ``uc_rdata`` missed setup by 58.4 ps (TNS -385.6 ps). The store was read through its multiplexer from the register file's address in the same cycle, and the register file built the byte-masked write word from that read and sent it back, so one cycle held a path from the access unit through the sequencer and back, although the two sit apart in the chip.
      - Medium
      - The register file drives ``uc`` from registers, and the sequencer merges the write strobes itself and registers the readback. A microcode read has three wait states on APB, and a write reaches the store one cycle after it is taken. A held command is sent on ``uc.ready_next``, so the hold after a microcode write stays at four cycles. The other input-to-output paths of the layout wrappers are listed in the physical design notes, section 3.5, with their budgets in ``syn/hmb_top.sdc``.
-     - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq`` on this release routed every net with no DRC violation, a setup slack of +252.6 ps at the slow corner, a hold slack of +20.5 ps at the fast corner and no input-to-output path at either corner.
+     - ``test_seq.py`` (``test_store_readback``, ``test_store_masked_write``, ``test_ready_next``, ``test_table_ready``), ``test_sequencer[uc_store_readback]``, ``test_microcode.py``, ``test_tap.py``, ``test_commands.py``, the checkers ``a_uc_*`` and ``a_ready_next_ahead``, and ``syn/port_paths.tcl`` on the netlist of ``make synth-pnr``, which finds no input-to-output path in the sequencer unit. ``make pnr PNR_UNIT=seq``, on an earlier tree that ``make pnr-netlists`` shows gives the same netlist as this release's RTL, routed every net with no DRC violation, a setup slack of +252.6 ps at the slow corner, a hold slack of +20.5 ps at the fast corner and no input-to-output path at either corner.
    * - R-27
      - The timing step of ``make synth-full`` was still in its first slack search after two hours, and that of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 4,951 s. OpenSTA gives every input port with an input delay tags of its own, and the search grows with the square of their number, which is 41,186 in the test bus unit and about 116,000 in the full build.
      - Medium
      - Before placement the clocks are ideal and every ``clk`` register captures on the rising edge, so ``syn/timing.tcl`` replaces the input delays of the SDC by the equivalent maximum delay from the ports (1,458 ps on ``clk``). Ports that another constraint names, and clocks with falling-edge registers, keep their input delays. The layout flow keeps the SDC as it is.
-     - The timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 402 s and gave the same worst slack (+1,126.8 ps) and register-to-register slack (+1,419.0 ps) as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr`` give the same timing report with and without the conversion. The timing step of ``make synth-full`` took 577 s at 7.92 GB and gave a worst slack of +340.2 ps with no failing endpoint.
+     - On a tree before the first candidate (commit 295c0da), the timing step of ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` took 402 s and gave the same worst slack (+1,126.8 ps) and register-to-register slack (+1,419.0 ps) as before. ``make synth-pnr`` and ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=pnr`` gave the same timing report with and without the conversion. The timing step of ``make synth-full`` took 577 s at 7.92 GB and gave a worst slack of +340.2 ps with no failing endpoint.
    * - R-28
      - In the full build every last-hop stage, leaf merge register and branch stage of the test bus carried the whole 144-bit fail word and the collar ID, although most memories are 16 to 72 bits wide and a collar's ID is fixed by its position. The test bus took 140,272 flops, 122,832 of them fail word registers, and 88,997 um2, more than the 256 collars together.
      - Medium
      - A collar's last-hop stages hold its valid, last and tag bits and its own memory width. The leaf puts the collar ID on the word where it enters the merge, and the merge, branch, group and root registers hold the widest memory they serve. The fail lane carries the same word in the same cycle. ``a_fail_in_width`` checks that a collar's word carries its own ID and no bit above its width.
-     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gives the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (physical design notes, section 4.8). In the whole full build of ``make synth-full`` the test bus has 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
+     - ``test_tbus_unit``, ``test_round_trip``, ``test_collar_unit``, ``test_top.py``, ``test_stress.py``, ``test_diag.py`` and ``make formal-tbus_leaf``. On a tree before the first candidate (commit 295c0da), ``make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full`` gave the test bus unit 130,952 flops and 69,453 um2, and its timing step did not finish (physical design notes, section 4.8). In the whole full build of ``make synth-full`` on that tree the test bus had 316,849 cells, 130,910 flops and 69,362 um2, with +1,390 ps on its worst register path.
    * - R-29
      - The detailed routing of an RA1 slice and of RA2 took 7 to 13 GB and was killed or stopped in every attempt, while other layouts and builds shared the 24 GB machine. RA2 also ended global routing with congestion at 40% utilization.
      - Medium
      - RA1 and RA2 were audited for area. RA1's pair bits take an OR over the ports, and its publish stage takes its holes from the insert targets (27,889 cells from 31,920 in its unit). RA2's evaluators keep only their best ordering, which the emitter replays, and its state copy keeps the row and IO bits of the widest memory (22,307 cells and 1,878 flops from 29,946 and 3,266). Each of these units must be routed alone, beside no other job of more than a few GB.
-     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On this release's RTL and SDC, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps and +29.2 ps). These runs show that both units complete when each is routed alone.
+     - ``make synth-unit SYNTH_UNIT=ra1_0 SYNTH_BUILD=pnr`` and ``SYNTH_UNIT=ra2``, the RA bench, ``make nrr`` and ``test_top[ra2_latency]``. On an earlier tree with this release's SDC, which ``make pnr-netlists`` shows gives the same netlists as this release's RTL, ``make pnr PNR_UNIT=ra2`` at 30% utilization and ``make pnr PNR_UNIT=ra1_0``, each routed alone with 8 threads, reached the end with every net routed and no DRC violation. RA2 took 0:32:26 at 9.7 GB peak (setup +125.5 ps, hold +45.4 ps) and RA1 slice 0 took 1:16:52 at 12.0 GB (setup +86.4 ps, hold +22.3 ps and +29.2 ps). These runs show that both units complete when each is routed alone.
    * - R-30
      - In the routed RA1 slice 0 (``make pnr PNR_UNIT=ra1_0``) the path from input ``abort_stop_en`` through one AND gate to output ``halt`` missed setup by 57.8 ps at the slow corner. CTRL.ABORT_STOP passed the register file, the scheduler and RA1 into the sequencer's end decision in one cycle, and the scheduler passed its STOPPED and BUSY status on in the same cycle from their sources in other units. The path was also charged the unit's own clock latency, because its input delay starts at the earliest register clock (190 ps into the tree) while its output delay keeps the ideal edge.
      - Medium
@@ -192,7 +192,7 @@ The findings are listed in the table below.
    * - R-33
      - After the test bus was sized to its collars, its layout stopped at pin placement, because its 3,386 ports needed more than the 2,468 pin positions on the edge of a die at 40% utilization.
      - Low
-     - The test bus is laid out at 20% utilization, as the access unit is (``syn/pnr/config.mk``).
+     - The test bus is laid out at 20% utilization, as the access unit is (R-45, ``syn/pnr/config.mk``).
      - ``make pnr PNR_UNIT=tbus`` reached the end with every net routed, no DRC violation, setup +842.1 ps at the slow corner and hold +22.4 ps at the fast corner.
    * - R-34
      - Interface specification 5.1 and 11.5 left five cycles open: when a held command that the microcode rule refuses sets ERROR.CMD, which ends set IRQ.DONE, what ABORT does during power-on, how long a CMD write waits behind the previous command, and when IRQ.DONE is set after an ABORT that holds BUSY one cycle longer.
@@ -244,3 +244,28 @@ The findings are listed in the table below.
      - Low
      - The count saturates at 0xFFFFFFFF, so a longer command reads all ones and the next command counts from zero again (interface specification 4.2). The scheduler parameter ``CYCLE_W`` lets a bench narrow the count, and a saturated narrow count still reads all ones.
      - ``dv/units/sched/test_sched.py`` (a narrowed count below and beyond its limit, and the command after a saturated one).
+   * - R-44
+     - The small layout units with RAM macros needed more hold buffers than the flow's default cap of 20% of the instances, and the hold repair stops the run with an error when it reaches the cap. In a run of the fail log more than half of the instances were hold buffers.
+     - Low
+     - ``syn/pnr/hold.tcl`` passes ``HMB_HOLD_BUFFER_PERCENT`` (100, ``syn/pnr/config.mk``) to the hold repair as its buffer cap.
+     - ``make pnr PNR_UNIT=flog``, ``PNR_UNIT=rrf`` and ``PNR_UNIT=seq`` reached the end with every net routed and no DRC violation, with hold slacks of +29.2 ps, +30.2 ps and +20.5 ps at the fast corner. The fail log and the sequencer ran on an earlier tree and the repair register file on the RTL of commit 72d1898, and ``make pnr-netlists`` shows that each of these trees gives the same netlist as this release's RTL.
+   * - R-45
+     - The access unit has 2,111 ports, but the edge of a die at 40% utilization has only 1,608 pin positions.
+     - Low
+     - The access unit is laid out at 20% utilization (``syn/pnr/config.mk``).
+     - ``make pnr PNR_UNIT=access`` on the RTL of commit 72d1898, which ``make pnr-netlists`` shows gives the same netlist as this release's RTL, reached the end at 21.7% utilization with every net routed, no DRC violation, setup +92.3 ps at the slow corner and hold +31.7 ps at the fast corner.
+   * - R-46
+     - With the input delays taken from the ideal clock edge, every input that reaches a register with little logic was charged the unit's whole clock latency at the hold check. The test bus, whose hop pipelines sample unit inputs directly, stopped in clock tree synthesis. Its hold repair found 3,517 endpoints below the 10 ps hold margin, the worst at -268 ps, and reached its cap after 18,908 buffers (+32% area) with -114 ps left.
+     - Medium
+     - Once a unit has its clock tree, ``syn/pnr/hold.tcl`` takes every input delay from the clock arrival at the unit's earliest register clock pin (``set_input_delay -reference_pin``), chosen again before each repair, and ``syn/pnr/signoff.tcl`` does the same on the extracted parasitics. The port-to-port paths that the reference would charge with the unit's own clock latency are handled by R-31.
+     - ``make pnr PNR_UNIT=tbus`` on the test bus before its sizing (R-28), on an earlier tree, found 205 endpoints below the margin, the worst at +0.1 ps, and repaired them with 205 buffers (+0.4% area) to +10.0 ps (physical design notes, section 3.3). After the sizing, ``make pnr PNR_UNIT=tbus`` on the first candidate's RTL (commit 295c0da) reached the end with hold +22.4 ps at the fast corner.
+   * - R-47
+     - The 16 collars laid out under one wrapper had 6,735 ports, which needed a die at 10% utilization, and the routing grid of that die did not fit the machine's memory.
+     - Medium
+     - Each collar is a layout unit of its own (``hmb_pnr_collar``, ``PNR_UNIT=collar_0`` to ``collar_15``), with its collar ID tied to ``INDEX`` and its own chain input and output.
+     - ``make pnr PNR_UNIT=collar_0`` to ``PNR_UNIT=collar_15``, on earlier trees that ``make pnr-netlists`` shows give the same netlists, each reached the end with every net routed and no DRC violation, at 1.2 GB to 3.2 GB peak in detailed routing (physical design notes, section 6).
+   * - R-48
+     - In the routed sequencer unit the write address of a tag history macro missed hold by 9.6 ps (TNS -59.1 ps) at signoff with the 10 ps margin. The macro's clock pin sits behind five clock tree buffers, and its clock arrival moved by about 20 ps between the global routing estimate, on which the last repair works, and the extracted parasitics.
+     - Medium
+     - ``syn/pnr/hold.tcl`` adds 25 ps of hold uncertainty at the clock pins of the RAM macros before each repair and removes it afterwards, so the repair buffers the paths into the macros for 35 ps. The written SDC and the signoff check them without the uncertainty, and the clock is not changed.
+     - ``make pnr PNR_UNIT=seq``, on an earlier tree that ``make pnr-netlists`` shows gives the same netlist, ended with a hold slack of +20.5 ps at the fast corner (physical design notes, section 3.3).

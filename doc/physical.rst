@@ -8,8 +8,8 @@ Physical Design
 The pnr build (16 collars, two slots) synthesizes to about 144,000 cells in
 ``make synth-pnr`` (section 4). The requirements take a design past 40,000
 cells through layout at reduced sizes or unit by unit, and the pnr build is
-laid out unit by unit. Routed flat, the build would need far more memory than
-a shared 24 GB machine holds and about seven hours of routing on eight cores.
+laid out unit by unit. A single RA1 slice, RA2 or sequencer unit already
+takes 9.7 GB to 12.0 GB in detailed routing (section 6).
 
 Every unit runs through the stock OpenROAD flow for ASAP7 from one
 configuration (``syn/pnr/config.mk``) and one SDC (``syn/hmb_top.sdc``). The
@@ -115,14 +115,14 @@ laid out on the RTL of commit 72d1898, on which the units above gave the same
 line as on commit 295c0da. The scheduler was laid out on this release's RTL,
 and every other unit gave the same line there as on commit 72d1898.
 
-In the run on this release's RA1 RTL the two netlists were identical byte for byte.
-Both have 28,115 cells, of which 3,149 are flops, with the same counts for
-each of the 50 cell types and the same 13 ports. eqy proved all 4,038
-partitions equivalent. The run took 39 minutes, of which the proof took 34,
-and its processes together peaked at about 1.4 GB.
-That run was on an earlier tree, on which ``make pnr-netlists`` gave
-``ra1_1`` the same line as on commit 295c0da, and the same checksum as
-``ra1_0``.
+``make pnr-ra1-same`` ran on an earlier tree, where the two netlists were
+identical byte for byte. Both have 28,115 cells, of which 3,149 are flops,
+with the same counts for each of the 50 cell types and the same 13 ports.
+eqy proved all 4,038 partitions equivalent. The run took 39 minutes, of
+which the proof took 34, and its processes together peaked at about 1.4 GB.
+``make pnr-netlists`` gave ``ra1_1`` the same checksum and cell count as
+``ra1_0`` on that tree, on commit 295c0da, on commit 72d1898 and on this
+release's RTL.
 
 3. Constraints
 ==============
@@ -250,8 +250,9 @@ on, and the extracted parasitics. ``syn/pnr/hold.tcl`` therefore adds 25 ps
 of hold uncertainty at the clock pins of the RAM macros before each repair
 and removes it afterwards. The repair then buffers the paths into the macros
 for 35 ps, while the written SDC and the signoff check them without the
-uncertainty. The clock is not changed. With this margin the sequencer layout
-of this release ended with +20.5 ps of hold slack at the fast corner.
+uncertainty. The clock is not changed. With this margin the sequencer
+layout, run on an earlier tree that gives the same netlist (section 2),
+ended with +20.5 ps of hold slack at the fast corner.
 
 The first stage of every hop pipeline of the test bus samples a unit input
 with no logic in between. With the ideal edge that unit stopped in clock tree
@@ -537,22 +538,23 @@ geometry.
    * - Figure
      - Value
    * - Cells, flops, macros
-     - 144,103, 19,617, 8
+     - 144,299, 19,631, 8
    * - Area
-     - 21,492 um2
+     - 21,514 um2
    * - Worst setup slack, slow corner, before placement
      - +516.1 ps, no failing endpoint
    * - Worst paths
      - The functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep
    * - Netlist step
-     - 1,933 s, 0.83 GB peak
+     - 465 s, 0.87 GB peak
    * - Timing step, unit step
-     - 43 s and 24 s, 0.94 GB and 1.32 GB peak
+     - 29 s and 16 s, 0.95 GB and 1.32 GB peak
 
 These are the figures of this release's RTL, taken on a machine shared with
-the full build's synthesis, layout runs and tests. The synthesis runs of
-section 3.5 and the before and after figures of sections 4.1 to 4.8 were
-taken on the trees of those changes, which are earlier than this release's.
+the full build's synthesis and the unit netlists of ``make pnr-netlists``.
+The synthesis runs of section 3.5 and the before and after figures of
+sections 4.1 to 4.8 were taken on the trees of those changes, which are
+earlier than this release's.
 
 Synthesis takes an x constant as a free choice and may remove the logic
 behind it. An index past the end of an array, a case or function that does
@@ -999,18 +1001,20 @@ first worst-slack search.
      - +1,419 ps
      - +1,419.0 ps
 
-``make synth-full`` on the RTL after the area changes of sections 4.4, 4.5
-and 4.8 then timed the whole full build for the first time. Its timing step
-took 577 s at 7.92 GB peak for 1,354,411 cells, with a worst setup slack of
-+340.2 ps and no failing endpoint.
+``make synth-full`` on a tree before the first candidate (commit 295c0da),
+after the area changes of sections 4.4, 4.5 and 4.8, then timed the whole
+full build for the first time. Its timing step took 577 s at 7.92 GB peak
+for 1,354,411 cells, with a worst setup slack of +340.2 ps and no failing
+endpoint.
 
 4.7 Top-level glue
 ------------------
 
 The top level of the full build held 60,674 cells and no flop in ``make
-synth-full`` (4,423 um2). Every collar has ``PORT_DW`` (144) bits of
-``func_rdata``, ``mem_wdata`` and ``mem_wmask``, and the bits above the width
-of its memory are constant zero, as the specification requires. Synthesis
+synth-full`` on a tree before the first candidate (4,423 um2). Every collar
+has ``PORT_DW`` (144) bits of ``func_rdata``, ``mem_wdata`` and
+``mem_wmask``, and the bits above the width of its memory are constant
+zero, as the specification requires. Synthesis
 propagates these constants out of the collar modules and maps them to one tie
 cell per module. The flow then puts a ``BUFx2`` between the tie cell and every
 port bit that it drives (``SYNTH_INSBUF``). The 20,224 bits above the memory
@@ -1027,10 +1031,11 @@ Without the buffers the pnr build lost 6,244 cells in ``make synth-pnr``,
 because the units also drop the buffers of their own constant and
 pass-through port bits. The figures are listed below. The flops are
 unchanged, and the worst path of the APB address into the sequencer is one
-buffer shorter. In the full build's ``make synth-full`` after the change its
-top level kept only its two tie cells. ``make gls`` passed on
-the pnr netlists with and without the buffers, with power-on done after 305
-cycles and 1,676 cycles in all in both.
+buffer shorter. In the full build's ``make synth-full`` after the change,
+on a tree before the first candidate, its top level kept only its two tie
+cells. ``make gls`` passed on the pnr netlists with and without the
+buffers, with power-on done after 305 cycles and 1,676 cycles in all in
+both.
 
 .. list-table:: Pass-through buffers in ``make synth-pnr``
    :header-rows: 1
@@ -1121,20 +1126,21 @@ and from 23,986 um2 to 23,762 um2, and its worst setup slack from +480 ps to
 In the full build the test bus lost 22% of its area and 6.6% of its flops.
 Every leaf of the full build serves one 144-bit memory, so the leaf merge
 registers and branch stages keep the full width. In the netlist after the
-change they hold 91,700 of the 130,952 flops, and the last-hop stages 16,200.
+change they held 91,700 of the 130,952 flops, and the last-hop stages 16,200.
 The synthesis of the full unit took 2,206 s at 1.93 GB peak on the shared
 machine. Its timing step was stopped before it finished. In the whole full
-build of ``make synth-full`` after the change the test bus held 316,849
-cells, 130,910 flops and 69,362 um2, and its worst register path kept
-+1,390 ps.
+build of ``make synth-full`` after the change, on a tree before the first
+candidate, the test bus held 316,849 cells, 130,910 flops and 69,362 um2,
+and its worst register path kept +1,390 ps.
 
 The layout wrapper of the test bus keeps the full ``fail_t`` hop ports, so
 the collar ID and the bits above each memory's width are unconnected input
 ports of the unit. After the change the unit's 3,386 ports no longer fitted
 the edge of a die at 40% utilization, so it is laid out at 20%. In
-``make pnr PNR_UNIT=tbus`` on this release's RTL it had 6,556 instances and
-reached the end with setup +842.1 ps at the slow corner and hold +22.4 ps at
-the fast corner.
+``make pnr PNR_UNIT=tbus`` on the first candidate's RTL (commit 295c0da),
+which gives the same netlist as this release's (section 2), it had 6,556
+instances and reached the end with setup +842.1 ps at the slow corner and
+hold +22.4 ps at the fast corner.
 
 5. Gate-Level Test
 ==================
@@ -1150,10 +1156,12 @@ control output must be known from the first cycle after reset.
 ``dv/gls/README.rst`` describes the test in full.
 
 On the netlist of this release's ``make synth-pnr`` run, ``make gls``
-passed. Power-on ended 306 cycles after reset, and the test ran 1,677 cycles
-with every checked output known in the 1,665 cycles after reset. ``make gls-generic`` runs the same test on a flat netlist of
-Yosys gates in about 15 minutes, so that an X source can be found without the
-flow's synthesis.
+passed in 76 s (12 s to build, 64 s to simulate). The ``busy`` port fell 269
+cycles after reset, and the power-on checks ended in cycle 306. The test ran
+1,677 cycles, with every checked output known in all 1,665 cycles after
+reset. ``make gls-generic`` runs the same test on a flat netlist of Yosys
+gates, so that an X source can be found without the flow's synthesis. On
+this release's RTL it passed in 307 s.
 
 6. Layout Run Time
 ===================
@@ -1183,10 +1191,10 @@ The layout runs share the machine with other builds. At a load of 25 to 30 on
 eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
 wall time by the same factor. The cores column of the step table shows this.
 
-The units of the layout table ran as listed below, with the
-wall time and peak memory of each group of flow steps. ``make pnr-report``
-lists every flow step with its cores. RA1 slice 0, RA2 and the sequencer ran
-with 8 router threads, each beside small units and tests only, and the other
+The units of the layout table ran on the trees given in section 2, as
+listed below with the wall time and peak memory of each group of flow steps.
+``make pnr-report`` lists every flow step with its cores. RA1 slice 0, RA2
+and the sequencer ran with 8 router threads, each beside small units and tests only, and the other
 units with 2 or 3 cores each, one or two at a time. The test bus ran with 3
 cores beside synthesis and tests, at a load of about 13 on eight cores. The
 access unit and the repair register file ran on the RTL of commit 72d1898,
