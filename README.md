@@ -171,48 +171,39 @@ that run.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone of this tree
-(commit dc95176, whose tests and RTL are this tree's) with an empty HOME,
-restricted to two CPUs (`taskset -c 0,1`) of an 8-core machine. The other
-six CPUs ran the three unit layouts, the pnr synthesis, `make test-load`
-and `make soak` of this tree meanwhile.
+(commit 1ad0327, whose RTL and tests are this release's) with an empty HOME,
+on all eight CPUs of an 8-core machine with nothing else running.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 338 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 557 s | `make elab` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 221 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 247 s | `make elab` |
 | Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 38 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 330 pass, no known failure, 2,712 s | `make test` |
-| Line and branch coverage from the regression's own models | 99.2% of lines (3,033 of 3,059), 98.2% of branch arms (1,647 of 1,677) merged per source line, 42 lines excluded with their reasons; every cover point bin hit | `make coverage` |
-| Mutants with a kill on record | 71 rows, all killed, 1,430 s | `make mutants-kills` |
-| CI wall time on two CPUs, all six targets | 2,778 s (CPU time 5,483 s), 337 passed | `bash .ci/run` |
+| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 335 pass, no known failure, 777 s | `make test` |
+| Line and branch coverage from the regression's own models | 99.4% of lines (3,033 of 3,050), 98.4% of branch arms (1,648 of 1,675) merged per source line, 51 lines excluded with their reasons; every cover point bin hit | `make coverage` |
+| Mutants with a kill on record | 73 rows, all killed, 456 s | `make mutants-kills` |
+| CI wall time on eight CPUs, all six targets | 845 s (CPU time 5,603 s, peak 6.0 GB in one process), 342 passed | `bash .ci/run` |
 
-A second clean-clone run with an empty HOME (commit 714c893, which differs
-from dc95176 in documents only), on all eight CPUs of the same machine with
-nothing else running, passed the same 337 checks in 852 s with 5,705 s of
-CPU time (lint 212 s, elab 277 s, formal 62 s, test 778 s, coverage 47 s,
-`make mutants-kills` 381 s). The same tree with the whole mutant table in
-CI, on an 8-CPU machine of another kind, had used 12,749 s of CPU time, so a
-two-CPU run on such a machine would take about twice the time above, close
-to the 90 minutes that CI may take on two CPUs (known issues).
-
-The whole mutant table is not part of CI. On this tree it has 86 rows: 73
-with a kill on record, 12 proved equivalent by eqy (`make mutants-proofs`)
-and M35, the only waived row. The CI run above ran 71 of the 73. M93 and M94,
-on the scheduler's halt enable under DIAG and its saturating cycle count,
-were added after it and killed in a run of their own
-(`dv/mutants/results.rst`, section 2). The last whole run of the table with
-the proofs, `make mutants` on the first candidate's tree, gave the same
-verdicts for every row of that run that this tree keeps
-(`dv/mutants/results.rst`, section 7.1).
+A second clean-clone run with an empty HOME (commit 7363d05, which differs
+from 1ad0327 in documents only), restricted to two CPUs (`taskset -c 0,1`)
+of the same machine with nothing else running, passed the same 342 checks in
+2,931 s (49 minutes) with 5,802 s of CPU time (lint 291 s, elab 564 s,
+formal 42 s, test 2,872 s, coverage 45 s, `make mutants-kills` 1,742 s, the
+targets overlapping), within the 90 minutes that CI may take on two CPUs.
 
 The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 86
-rows, each run by `make mutants` from one mutated copy in which every row sits
-behind a runtime selector, so that each test model is built once. M42 left
-the table when the fix of design review R-36 replaced its line. Rows M88 to M92 were
-drawn on the lines that the first candidate changed in the RA1 halt, the
-scheduler's status, the controller's BUSY join and the register file.
-M93 and M94 were written by hand on the two scheduler changes made after the
-CI run.
+rows: the 73 with a kill on record above, 12 proved equivalent by eqy
+(`make mutants-proofs`) and M35, the only waived row. `make mutants` runs
+every row from one mutated copy in which each row sits behind a runtime
+selector, so that each test model is built once. M42 left the table when the
+fix of design review R-36 replaced its line. Rows M88 to M92 were drawn on
+the lines that the first candidate changed in the RA1 halt, the scheduler's
+status, the controller's BUSY join and the register file, and M93 and M94
+were written by hand on the scheduler's halt enable under DIAG and its
+saturating cycle count. The last whole run of the table with the proofs,
+`make mutants` on the first candidate's tree, gave the same verdicts for
+every row of that run that this tree keeps (`dv/mutants/results.rst`,
+section 7.1).
 
 `make -j3 soak` ran the random regression on seeds 101 to 132 on this
 release's RTL and tests, three seeds at a time beside the full build's
@@ -461,7 +452,7 @@ in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
-- CI on two CPUs took 2,778 s here (46 minutes), but this machine runs the regression about twice as fast as the 8-CPU machine of the first candidate's CI figures. On two CPUs of that kind of machine the run would take about 90 minutes, at the limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
+- CI on two CPUs took 2,931 s here (49 minutes, Verification Results). An 8-CPU machine of another kind ran an earlier tree's regression about half as fast, so on two CPUs of that kind the run would come close to the 90-minute limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
