@@ -1,14 +1,15 @@
 # =============================================================================
-# hold.tcl : input clock reference, port budgets, macro hold margin
+# hold.tcl : port clock reference, port budgets, macro hold margin
 # =============================================================================
 
 # -----------------------------------------------------------------------------
-# Input clock reference
+# Port clock reference
 # -----------------------------------------------------------------------------
-# In the chip every unit input is launched by a register on the same clock
-# tree, so once the unit's own tree exists the input delays of each clock are
-# taken from the clock arrival at its earliest register clock pin. The pin is
-# chosen again before every repair because routing changes the clock arrivals.
+# In the chip every unit port is launched or captured by a register of a
+# neighbour on the same clock tree, so once the unit's own tree exists the
+# port delays of each clock are taken from the clock arrival at its earliest
+# register clock pin. The pin is chosen again before every repair because
+# routing changes the clock arrivals.
 proc hmb_earliest_sink { clock } {
   set earliest ""
   set earliest_arrival 0.0
@@ -27,13 +28,13 @@ proc hmb_earliest_sink { clock } {
   return [list $earliest $earliest_arrival]
 }
 
-proc hmb_reference_inputs { } {
+proc hmb_reference_ports { } {
   set references [dict create]
   set arrivals [dict create]
   foreach clock [all_clocks] {
     set name [get_name $clock]
     if { ![get_property $clock is_propagated] } {
-      error "hmb: clock $name is still ideal at the input reference"
+      error "hmb: clock $name is still ideal at the port reference"
     }
     lassign [hmb_earliest_sink $clock] pin arrival
     if { $pin == "" } {
@@ -42,7 +43,7 @@ proc hmb_reference_inputs { } {
     dict set references $name [get_full_name $pin]
     set latest [sta::vertex_worst_arrival_path_rf [lindex [$pin vertices] 0] rise max]
     dict set arrivals $name [sta::time_sta_ui [$latest arrival]]
-    puts "hmb: $name inputs referenced to [get_full_name $pin]\
+    puts "hmb: $name ports referenced to [get_full_name $pin]\
           ([sta::format_time $arrival 1] ps earliest register clock arrival)"
   }
 
@@ -52,20 +53,21 @@ proc hmb_reference_inputs { } {
   write_sdc -no_timestamp $sdc
   set lines [hmb_sdc_lines $sdc]
 
-  set pattern {^set_input_delay (\S+) -clock \[get_clocks \{(\S+)\}\] (-min|-max) -add_delay(?: -reference_pin \[get_pins \{\S+\}\])? \[get_ports \{(.+)\}\]$}
+  set pattern {^set_(input|output)_delay (\S+) -clock \[get_clocks \{(\S+)\}\] (-min|-max) -add_delay(?: -reference_pin \[get_pins \{\S+\}\])? \[get_ports \{(.+)\}\]$}
   set count 0
   foreach line $lines {
-    if { ![string match "set_input_delay *" $line] } {
+    if { ![string match "set_input_delay *" $line]
+         && ![string match "set_output_delay *" $line] } {
       continue
     }
-    if { ![regexp $pattern $line -> delay clock min_max port] } {
-      error "hmb: unparsed input delay: $line"
+    if { ![regexp $pattern $line -> direction delay clock min_max port] } {
+      error "hmb: unparsed port delay: $line"
     }
-    set_input_delay $delay -clock [get_clocks $clock] $min_max \
+    set_${direction}_delay $delay -clock [get_clocks $clock] $min_max \
       -reference_pin [get_pins [dict get $references $clock]] [get_ports $port]
     incr count
   }
-  puts "hmb: $count input delays referenced to the clock tree"
+  puts "hmb: $count port delays referenced to the clock tree"
 
   hmb_reference_port_budgets $lines $arrivals
 }
@@ -84,10 +86,11 @@ proc hmb_sdc_lines { sdc } {
 # -----------------------------------------------------------------------------
 # A port-to-port path is launched and captured in the chip by registers of the
 # neighbouring units on the same clock tree. Its input delay now starts at the
-# unit's earliest register clock arrival while its output delay keeps the
-# ideal edge, so each budget of the SDC is widened by the latest arrival at
-# that pin, which is what the setup check charges, and the unit's own clock
-# latency is neither charged to the path nor credited at the slow corner. The
+# unit's earliest register clock arrival, while a maximum delay is checked
+# against the ideal edge whatever the output reference, so each budget of the
+# SDC is widened by the latest arrival at that pin, which is what the setup
+# check charges, and the unit's own clock latency is neither charged to the
+# path nor credited at the slow corner. The
 # budgets are kept as the SDC gave them on the first call, because the written
 # SDC holds the widened values afterwards.
 proc hmb_reference_port_budgets { lines arrivals } {
@@ -153,7 +156,7 @@ if { [info procs hmb_flow_repair_timing_helper] == ""
 }
 
 proc repair_timing_helper { args } {
-  hmb_reference_inputs
+  hmb_reference_ports
   set macro_clocks [hmb_macro_clock_pins]
   if { [llength $macro_clocks] > 0 } {
     set_clock_uncertainty -hold $::hmb_macro_hold_margin $macro_clocks

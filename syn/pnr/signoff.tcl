@@ -25,7 +25,7 @@ if { ![file exists [file join $::env(OBJECTS_DIR) hmb_port_budgets.sdc]] } {
   error "hmb: no saved port budgets, so the repairs never ran"
 }
 source [file join [file dirname [info script]] hold.tcl]
-hmb_reference_inputs
+hmb_reference_ports
 
 # -----------------------------------------------------------------------------
 # Route completeness
