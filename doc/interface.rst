@@ -892,7 +892,9 @@ every IO.
 
 A valid row spare ``i`` whose address equals the logical row of an access
 (``addr >> mux_log2``) redirects it to spare row ``i``. When two valid row
-spares match, the higher index wins.
+spares match, the higher index wins. Because spares of one kind are used in
+index order (10.3), a spare written in a later repair takes precedence over
+every earlier spare on its row, including one that is itself faulty.
 
 9.3 Column repair
 -----------------
@@ -931,11 +933,14 @@ are both low.
 
 A faulty cell is a pair (logical row, IO). Fails on the same IO of one row at
 different column-mux positions are one cell. A spare row covers one logical
-row, a spare column one IO. At the start of a memory the spares left are the
-descriptor's spares minus those valid in its repair register file word.
-Only fields below the descriptor's ``spare_rows`` (row spares) and
-``spare_cols`` (column spares) are counted, so a valid field beyond them
-takes no spare.
+row, a spare column one IO. At the start of a memory the spare rows left are
+``spare_rows - (h + 1)``, where ``h`` is the index of the highest valid row
+spare below ``spare_rows`` in its repair register file word, and
+``spare_rows`` when none of them is valid. The spare columns left are counted
+in the same way with ``spare_cols``. A valid field beyond the descriptor's
+count takes no spare, and a free field below a valid one is not left because
+it is never used (10.3). For example, a word whose only valid row spare is
+spare 3 leaves no spare row in a memory with four.
 
 10.2 RA1
 --------
@@ -975,8 +980,14 @@ and must-repair lines. Which of several minimal solutions is chosen is fixed
 by the design (first ordering in ascending binary order, row = 0, first choice
 most significant, cells in store order) and is not checked by the tests.
 
-The new lines take the lowest free spare indexes of the memory's word, must
-rows and columns first, then searched lines, then single-cell lines.
+Spares of one kind are used in index order. The new lines take consecutive
+spares of their kind starting right above the highest valid one in the
+memory's word, must-repair rows and columns first, then searched lines, then
+single-cell lines. A free spare below a valid one is never used, so every new
+spare has a higher index than every valid spare of its kind and takes
+precedence in the collar (9.2, 9.3). The rule depends only on the word, so it
+holds alike for a word written with RRF_CMD and for one merged from fuse
+records at power-on.
 
 10.4 Report timing
 ------------------

@@ -191,17 +191,19 @@ beyond the one per line that the emission already needs.
 The write-back unit handles one memory at a time. For a REPAIRED memory it
 reads the memory's word, holding the request until ``gnt`` and waiting for
 ``rvalid`` (the read data may come any number of cycles after the grant).
-The k-th line of a list is placed in the k-th spare of its kind that is not
-valid in the word, counting only indexes below the descriptor's
-``spare_rows`` or ``spare_cols``. A placed spare gets ``valid`` = 1,
-``fresh`` = 1, ``fused`` = 0 and the row address or the IO index. Every other
-field of the word is written back unchanged. ``report.valid`` is asserted for
-one cycle after the write is granted. Memories whose status needs no write
-are reported without a file access.
+The spares used by the word read back are counted with ``spare_use_of``,
+the package function behind the spare use table, and the k-th line of a list
+is placed in spare ``used + k`` of its kind (interface specification 10.3).
+A placed spare gets ``valid`` = 1, ``fresh`` = 1, ``fused`` = 0 and the row
+address or the IO index. Every other field of the word is written back
+unchanged. ``report.valid`` is asserted for one cycle after the write is
+granted. Memories whose status needs no write are reported without a file
+access.
 
-If the lines do not fit the free spares of the word read back, the word is
-not written and the memory is reported IRREPARABLE. This cannot happen when
-the spares left given by RA1 match the word.
+If the lines do not fit between the spares used and the descriptor's
+``spare_rows`` or ``spare_cols``, the word is not written and the memory is
+reported IRREPARABLE. This cannot happen when the spares left given by RA1
+match the word.
 
 Reports leave in the order the final states were taken.
 

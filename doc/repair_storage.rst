@@ -22,15 +22,15 @@ the last clear write is issued and stays high until the next reset. The clear
 pass takes ``NUM_COLLARS`` cycles (16 in the test build, 256 in the load and
 full builds) plus one cycle for each fuse merge access made during it.
 
-Beside the RAM, a spare use table holds the number of valid row spares and
-valid column spares of every word in flops (``spare_use``, six bits per
-collar). Each entry counts only the fields below its collar's descriptor
-``spare_rows`` and ``spare_cols``, from constants of that collar, because a
-word may hold valid fields beyond them that no chain image or fuse record
-carries. It is written from the access stage in the same cycle as the RAM, so
-every writer updates it, the clear pass included, and it always equals the
-counts of the stored words. The scheduler reads it for the first batch
-without an RAM access.
+Beside the RAM, a spare use table holds the number of row spares and column
+spares that every word uses (interface specification 10.1) in flops
+(``spare_use``, six bits per collar). Each entry looks only at the fields
+below its collar's descriptor ``spare_rows`` and ``spare_cols``, from
+constants of that collar, because a word may hold valid fields beyond them
+that no chain image or fuse record carries. It is written from the access
+stage in the same cycle as the RAM, so every writer updates it, the clear
+pass included, and it always equals the counts of the stored words. The
+scheduler reads it for the first batch without an RAM access.
 
 1.2 Arbiter
 -----------

@@ -209,25 +209,27 @@ package hmb_pkg;
 
   localparam int unsigned RRF_W = $bits(rrf_word_t);
 
-  // valid spares of one word, kept beside the file
+  // spares used by one word, kept beside the file
   typedef struct packed {
     logic [SPARE_CNT_W-1:0] rows;
     logic [SPARE_CNT_W-1:0] cols;
   } spare_use_t;
 
-  // Fields at or above the memory's own spare counts are not counted.
+  // Spares of one kind are used in index order, so a free field below the
+  // highest valid one counts as used. Fields at or above the memory's own
+  // spare counts are ignored.
   function automatic spare_use_t spare_use_of(input rrf_word_t word,
                                               input logic [SPARE_CNT_W-1:0] spare_rows,
                                               input logic [SPARE_CNT_W-1:0] spare_cols);
     spare_use_of = '0;
     for (int spare = 0; spare < SPARE_ROWS; spare++) begin
-      if (SPARE_CNT_W'(spare) < spare_rows) begin
-        spare_use_of.rows = spare_use_of.rows + SPARE_CNT_W'(word.row[spare].valid);
+      if (word.row[spare].valid && (SPARE_CNT_W'(spare) < spare_rows)) begin
+        spare_use_of.rows = SPARE_CNT_W'(spare + 1);
       end
     end
     for (int spare = 0; spare < SPARE_COLS; spare++) begin
-      if (SPARE_CNT_W'(spare) < spare_cols) begin
-        spare_use_of.cols = spare_use_of.cols + SPARE_CNT_W'(word.col[spare].valid);
+      if (word.col[spare].valid && (SPARE_CNT_W'(spare) < spare_cols)) begin
+        spare_use_of.cols = SPARE_CNT_W'(spare + 1);
       end
     end
   endfunction

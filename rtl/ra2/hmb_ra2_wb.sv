@@ -62,16 +62,19 @@ module hmb_ra2_wb
   // ===========================================================================
   // Spare placement
   // ===========================================================================
-  // The k-th new line goes to the k-th spare that is free in the word read
-  // back, counting only the spares the descriptor gives.
+  // The k-th new line goes to the k-th spare above the highest valid one of
+  // its kind. A free spare below a valid one stays unused, because the collar
+  // lets the higher index win and a new spare must override every older one.
   always_comb begin
-    logic [LINE_CNT_W-1:0] free_rows;
-    logic [LINE_CNT_W-1:0] free_cols;
+    spare_use_t                  used;
+    logic       [LINE_CNT_W-1:0] free_rows;
+    logic       [LINE_CNT_W-1:0] free_cols;
+    used      = spare_use_of(word, spare_rows, spare_cols);
     placed    = word;
     free_rows = '0;
     free_cols = '0;
     for (int unsigned i = 0; i < SPARE_ROWS; i++) begin
-      if (!word.row[i].valid && (SPARE_CNT_W'(i) < spare_rows)) begin
+      if ((SPARE_CNT_W'(i) >= used.rows) && (SPARE_CNT_W'(i) < spare_rows)) begin
         if (free_rows < row_count) begin
           placed.row[i].valid = 1'b1;
           placed.row[i].fused = 1'b0;
@@ -82,7 +85,7 @@ module hmb_ra2_wb
       end
     end
     for (int unsigned i = 0; i < SPARE_COLS; i++) begin
-      if (!word.col[i].valid && (SPARE_CNT_W'(i) < spare_cols)) begin
+      if ((SPARE_CNT_W'(i) >= used.cols) && (SPARE_CNT_W'(i) < spare_cols)) begin
         if (free_cols < col_count) begin
           placed.col[i].valid = 1'b1;
           placed.col[i].fused = 1'b0;
