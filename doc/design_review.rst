@@ -272,5 +272,5 @@ The findings are listed in the table below.
    * - R-49
      - A word with a free spare below a valid one, written with RRF_CMD or merged from fuse records when the record of a lower spare reads bad, was offered its free spares below the valid one. The collar lets the higher index win, so every new spare placed there lost to the valid spare. In collar 0 with row spare 3 valid and fused on row 4 and IO 0 of spare row 3 stuck, three REPAIR rounds wrote row spares 0, 1 and 2 for row 4, every retest failed, and the memory ended IRREPARABLE with three useless spares for FUSE_PROG.
      - High
-     - Spares of one kind are used in index order. ``spare_use_of``, which the spare use table, the scheduler's queue stream and the RA2 write-back share, counts every spare up to the highest valid one as used, and the write-back places the new lines right above it (interface specification 10.1 and 10.3).
+     - Spares of one kind are used in index order. ``spare_use_of``, which the spare use table, the scheduler's queue stream and the RA2 write-back share, counts every spare up to the highest valid one as used, and the write-back places the new lines right above it (interface specification 10.1 and 10.3). The RA2 checker asserts the placement (``a_new_row_above_valid``, ``a_new_row_packed`` and their column twins).
      - ``test_spec_probes[faulty_spare_above_free]``.

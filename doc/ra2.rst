@@ -349,3 +349,8 @@ specification's 1,024 cycles while the final state is published within about
      - A spare that was valid in the word read is written back unchanged.
    * - ``a_new_row_fresh``, ``a_new_col_fresh``
      - A new spare is fresh, not fused, and within the descriptor's spares.
+   * - ``a_new_row_above_valid``, ``a_new_col_above_valid``
+     - No spare of the new spare's kind above it, within the descriptor's
+       spares, was valid in the word read.
+   * - ``a_new_row_packed``, ``a_new_col_packed``
+     - The field right below a new spare is valid in the word written.

@@ -201,6 +201,29 @@ module hmb_ra2_sva
       rrf_req && rrf_we && !read_word.row[i].valid && rrf_wdata.row[i].valid |->
         rrf_wdata.row[i].fresh && !rrf_wdata.row[i].fused &&
         (SPARE_CNT_W'(i) < write_rows));
+
+    // valid row spares above this one, within the descriptor
+    logic row_valid_above;
+
+    always_comb begin
+      row_valid_above = 1'b0;
+      for (int unsigned j = i + 1; j < SPARE_ROWS; j++) begin
+        row_valid_above = row_valid_above || (read_word.row[j].valid &&
+                                              (SPARE_CNT_W'(j) < write_rows));
+      end
+    end
+
+    a_new_row_above_valid :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rrf_req && rrf_we && !read_word.row[i].valid && rrf_wdata.row[i].valid |->
+        !row_valid_above);
+
+    if (i > 0) begin : g_packed
+      a_new_row_packed :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rrf_req && rrf_we && !read_word.row[i].valid && rrf_wdata.row[i].valid |->
+          rrf_wdata.row[i-1].valid);
+    end
   end
 
   for (genvar i = 0; i < SPARE_COLS; i++) begin : g_col
@@ -213,6 +236,29 @@ module hmb_ra2_sva
       rrf_req && rrf_we && !read_word.col[i].valid && rrf_wdata.col[i].valid |->
         rrf_wdata.col[i].fresh && !rrf_wdata.col[i].fused &&
         (SPARE_CNT_W'(i) < write_cols));
+
+    // valid column spares above this one, within the descriptor
+    logic col_valid_above;
+
+    always_comb begin
+      col_valid_above = 1'b0;
+      for (int unsigned j = i + 1; j < SPARE_COLS; j++) begin
+        col_valid_above = col_valid_above || (read_word.col[j].valid &&
+                                              (SPARE_CNT_W'(j) < write_cols));
+      end
+    end
+
+    a_new_col_above_valid :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      rrf_req && rrf_we && !read_word.col[i].valid && rrf_wdata.col[i].valid |->
+        !col_valid_above);
+
+    if (i > 0) begin : g_packed
+      a_new_col_packed :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        rrf_req && rrf_we && !read_word.col[i].valid && rrf_wdata.col[i].valid |->
+          rrf_wdata.col[i-1].valid);
+    end
   end
 
 endmodule
