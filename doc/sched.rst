@@ -145,9 +145,8 @@ The check stage reads the picked memory's descriptor from the build table,
 and the descriptor travels with the memory to the slot registers. The check
 stage drops the memory as SKIPPED with a ``weight_skip`` pulse when its
 weight alone is above BUDGET. Otherwise
-it reads the memory's RRF word, and the spares left are the descriptor's
-spares minus those of them that the word marks valid. A valid field beyond
-the descriptor's spare rows or columns is not counted, as in the spare use
+it reads the memory's RRF word and counts the spares left from it
+(interface specification 10.1) with the function that fills the spare use
 table of the RRF. The memory then enters the ready queue. A word that returns to an empty queue is the queue
 head in the same cycle.
 
@@ -189,8 +188,8 @@ the lowest enabled memories in collar-ID order, at most ``NUM_SLOTS`` of them,
 and closes at the first memory whose weight would bring the batch sum above
 BUDGET. A memory whose own weight is above BUDGET is skipped in the run, so it
 takes no place in the batch and does not close it. The spare counts come from
-the spare use table of the RRF (section 6), which holds the valid row and
-column spares of every word in flops, so the batch needs no RRF read. Its
+the spare use table of the RRF (section 6), which holds the row and column
+spares used by every word in flops, so the batch needs no RRF read. Its
 stages are listed below, with cycle 0 the cycle in which the preparation
 starts over.
 
