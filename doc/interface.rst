@@ -488,16 +488,17 @@ cycles or fewer is therefore held in the register file, for at most four
 cycles after its write completes. This covers a microcode write over one port
 followed at once by a command over the other. BUSY is set from the cycle in
 which the command write completes, also while the command is held, until the
-command ends. When a command that was taken ends, IRQ.DONE is set in the
-cycle after BUSY falls. A refused or ignored command and the power-on
-sequence set no IRQ.DONE. A command that is passed on and then refused (an
-unknown opcode, RESUME while not stopped) or ignored (ABORT while idle)
-holds BUSY only in the cycle its write completes, and a refusal sets
-ERROR.CMD two cycles after that cycle. An ABORT therefore holds BUSY in the
-cycle its write completes even when the run ends in that cycle, so BUSY then
-falls one cycle later than the run alone would make it fall. IRQ.DONE keeps
-its place after the end of the run and is then set in the cycle BUSY falls. The power-on
-sequence (11.5) also holds BUSY, which falls one cycle after the load ends.
+command ends. With ``e`` the first cycle with BUSY low after a command that
+was taken, IRQ.DONE is set in cycle ``e + 1``. A refused or ignored command
+and the power-on sequence set no IRQ.DONE. A command that is passed on and
+then refused (an unknown opcode, RESUME while not stopped) or ignored (ABORT
+while idle) holds BUSY only in the cycle its write completes, and a refusal
+sets ERROR.CMD two cycles after that cycle. An ABORT therefore holds BUSY in
+the cycle its write completes even when the run ends in that cycle, so BUSY
+then falls one cycle later than the run alone would make it fall. IRQ.DONE
+keeps its place after the end of the run and is then set in the first cycle
+with BUSY low. The power-on sequence (11.5) also holds BUSY, which falls one
+cycle after the load ends.
 
 5.2 Scheduling
 --------------

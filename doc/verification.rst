@@ -965,7 +965,8 @@ RUN_CYCLES must equal ``e - t0``, where ``t0`` is the cycle in which the CMD
 write completes (the acceptance cycle of a command that is not held for a
 microcode write) and ``e`` is the first cycle after it with BUSY low. BUSY
 must stay high from ``t0 + 1`` to ``e - 1``, and ``irq`` (CTRL.IRQ_EN set)
-must stay low in that time and be high after it.
+must stay low in that time and be high after cycle ``e + 1``, in which
+IRQ.DONE is set.
 
 For a first-batch memory at distance ``d``, the first OP must reach the SRAM
 port exactly ``6 + d + max(0, r - g)`` cycles after ``t0``. Here ``g`` is the
