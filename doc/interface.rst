@@ -200,7 +200,9 @@ widest address (``PORT_AW``) and ``MDW`` is ``DW + 4``.
 
 A read sampled on the edge that ends cycle ``n`` returns its data during cycle
 ``n + read_lat``. Bits of ``mem_wdata`` and ``mem_wmask`` above the memory's
-width that are not a spare IO in use are driven to zero.
+width that are not a spare IO in use are driven to zero in every cycle with
+``mem_req`` high and while ``repair_done`` is high. While a chain load shifts,
+the spare IO bits follow the shifting repair register.
 
 3. Clocking and Reset
 =====================
