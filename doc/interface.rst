@@ -579,7 +579,10 @@ memory repaired in the current round that has not passed its retest loses the
 spares whose fresh flag is set, is set to NOT_TESTED, and the chains are
 reloaded before the command ends.
 During FUSE_PROG, ABORT lets the record being programmed finish, including
-its verify and fused flag, and the command ends there. ABORT has no effect on
+its verify and fused flag, and the command ends there. A record is being
+programmed from its set-up cycle, so no record starts its first pulse later
+than cycle ``t + 3`` after an ABORT whose write completes in cycle ``t``.
+ABORT has no effect on
 LOAD and FUSE_SENSE, which run to their end. In DIAG, ABORT while running or
 stopped ends the memory with END and the command as above. ABORT and another
 command can never meet in one cycle because CMD holds one opcode.
