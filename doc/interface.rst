@@ -1282,8 +1282,9 @@ the slot stops, the memory completes normally and the command goes on.
 
 RESUME is taken only while the stop is in force. RESUME is judged in the
 cycle its write completes, and the stop is in force from two cycles before
-the first STATUS read that returns STOPPED set, so a RESUME whose write
-completes in either of those two cycles is taken. It clears STOPPED and the
+the cycle in which the first STATUS read that returns STOPPED set completes,
+so a RESUME whose write completes in either of those two cycles is taken.
+It clears STOPPED and the
 log, and the slot continues with the first operation it had not issued, at
 the same element, operation, address, loop count and remaining pause length.
 Apart from
