@@ -517,6 +517,16 @@ program.
 The first batch of a TEST or REPAIR, that is the memories these rules start
 while every slot is free, starts in one cycle, either the acceptance cycle or
 the cycle in which its preparation completes (6.5). Every later memory starts when a slot frees, one per cycle.
+A slot frees in the cycle after RA2 takes its memory's final fault state.
+With ``p`` the cycle of the memory's last OP at the SRAM port and ``d`` and
+``r`` its distance and read latency, that is cycle ``p + d + r + 14``, or
+``p + d + r + 15`` when one of the last two OPs fails, in DIAG and whenever
+RA2 has no state of another slot to take or finish. A pause that ends the
+program delays these cycles by its length. When RA2 serves the other slots
+first, the slot frees at the latest in cycle ``p + d + r + 43`` in TEST and
+``p + d + r + 722`` in REPAIR in a build with eight slots. A memory that
+waits only for that slot sends SELECT on its lane two cycles after the slot
+frees.
 DIAG starts one memory at a time (15.1).
 
 5.3 Repair rounds
