@@ -180,6 +180,9 @@ and a unit without them skips them. The delays are listed below.
      - -500 ps
      - 6,000 ps
 
+The SDC sets no clock uncertainty, input transition, driving cell or output
+load, so the reported slacks carry no margin for jitter or on-chip variation.
+
 3.3 Input clock reference
 -------------------------
 

@@ -378,6 +378,9 @@ trees one or two at a time with 2 or 3 cores.
 Every unit below reached the end of the flow in `make pnr` (figures from
 `syn/pnr_report.py`) with every net routed, no router DRC violation and no
 negative setup or hold slack at either corner.
+The SDC sets no clock uncertainty, input transition, driving cell or output
+load, so these slacks carry no margin for jitter or on-chip variation
+(`doc/physical.rst`, section 3.2).
 Setup is given at the slow corner and hold at the fast corner, and the
 worst port-to-port path at both. The run times and peak memory of each flow
 step are in `doc/physical.rst`, section 6.
