@@ -200,7 +200,9 @@ widest address (``PORT_AW``) and ``MDW`` is ``DW + 4``.
 
 A read sampled on the edge that ends cycle ``n`` returns its data during cycle
 ``n + read_lat``. Bits of ``mem_wdata`` and ``mem_wmask`` above the memory's
-width that are not a spare IO in use are driven to zero.
+width that are not a spare IO in use are driven to zero in every cycle with
+``mem_req`` high and while ``repair_done`` is high. While a chain load shifts,
+the spare IO bits follow the shifting repair register.
 
 3. Clocking and Reset
 =====================
@@ -488,16 +490,17 @@ cycles or fewer is therefore held in the register file, for at most four
 cycles after its write completes. This covers a microcode write over one port
 followed at once by a command over the other. BUSY is set from the cycle in
 which the command write completes, also while the command is held, until the
-command ends. When a command that was taken ends, IRQ.DONE is set in the
-cycle after BUSY falls. A refused or ignored command and the power-on
-sequence set no IRQ.DONE. A command that is passed on and then refused (an
-unknown opcode, RESUME while not stopped) or ignored (ABORT while idle)
-holds BUSY only in the cycle its write completes, and a refusal sets
-ERROR.CMD two cycles after that cycle. An ABORT therefore holds BUSY in the
-cycle its write completes even when the run ends in that cycle, so BUSY then
-falls one cycle later than the run alone would make it fall. IRQ.DONE keeps
-its place after the end of the run and is then set in the cycle BUSY falls. The power-on
-sequence (11.5) also holds BUSY, which falls one cycle after the load ends.
+command ends. With ``e`` the first cycle with BUSY low after a command that
+was taken, IRQ.DONE is set in cycle ``e + 1``. A refused or ignored command
+and the power-on sequence set no IRQ.DONE. A command that is passed on and
+then refused (an unknown opcode, RESUME while not stopped) or ignored (ABORT
+while idle) holds BUSY only in the cycle its write completes, and a refusal
+sets ERROR.CMD two cycles after that cycle. An ABORT therefore holds BUSY in
+the cycle its write completes even when the run ends in that cycle, so BUSY
+then falls one cycle later than the run alone would make it fall. IRQ.DONE
+keeps its place after the end of the run and is then set in the first cycle
+with BUSY low. The power-on sequence (11.5) also holds BUSY, which falls one
+cycle after the load ends.
 
 5.2 Scheduling
 --------------
@@ -514,6 +517,16 @@ program.
 The first batch of a TEST or REPAIR, that is the memories these rules start
 while every slot is free, starts in one cycle, either the acceptance cycle or
 the cycle in which its preparation completes (6.5). Every later memory starts when a slot frees, one per cycle.
+A slot frees in the cycle after RA2 takes its memory's final fault state.
+With ``p`` the cycle of the memory's last OP at the SRAM port and ``d`` and
+``r`` its distance and read latency, that is cycle ``p + d + r + 14``, or
+``p + d + r + 15`` when one of the last two OPs fails, in DIAG and whenever
+RA2 has no state of another slot to take or finish. A pause that ends the
+program delays these cycles by its length. When RA2 serves the other slots
+first, the slot frees at the latest in cycle ``p + d + r + 43`` in TEST and
+``p + d + r + 722`` in REPAIR in a build with eight slots. A memory that
+waits only for that slot sends SELECT on its lane two cycles after the slot
+frees.
 DIAG starts one memory at a time (15.1).
 
 5.3 Repair rounds
@@ -576,7 +589,10 @@ memory repaired in the current round that has not passed its retest loses the
 spares whose fresh flag is set, is set to NOT_TESTED, and the chains are
 reloaded before the command ends.
 During FUSE_PROG, ABORT lets the record being programmed finish, including
-its verify and fused flag, and the command ends there. ABORT has no effect on
+its verify and fused flag, and the command ends there. A record is being
+programmed from its set-up cycle, so no record starts its first pulse later
+than cycle ``t + 3`` after an ABORT whose write completes in cycle ``t``.
+ABORT has no effect on
 LOAD and FUSE_SENSE, which run to their end. In DIAG, ABORT while running or
 stopped ends the memory with END and the command as above. ABORT and another
 command can never meet in one cycle because CMD holds one opcode.
@@ -1287,8 +1303,9 @@ the slot stops, the memory completes normally and the command goes on.
 
 RESUME is taken only while the stop is in force. RESUME is judged in the
 cycle its write completes, and the stop is in force from two cycles before
-the first STATUS read that returns STOPPED set, so a RESUME whose write
-completes in either of those two cycles is taken. It clears STOPPED and the
+the cycle in which the first STATUS read that returns STOPPED set completes,
+so a RESUME whose write completes in either of those two cycles is taken.
+It clears STOPPED and the
 log, and the slot continues with the first operation it had not issued, at
 the same element, operation, address, loop count and remaining pause length.
 Apart from
