@@ -154,9 +154,12 @@ unit has ``clk`` alone.
 Every input but the clocks and every output has a minimum and a maximum
 delay. The TAP pins (``trst_n``, ``tms``, ``tdi``, ``tdo``, ``tdo_en``) belong
 to ``tck`` and every other port to ``clk``. TAP pins are looked up by name,
-and a unit without them skips them. The delays are listed below.
+and a unit without them skips them. A port that leaves ``hmb_top`` (the APB
+and TAP pins, ``irq``, ``rst_n``, the functional and SRAM ports of a collar
+and the eFuse port) takes the delays below. The whole design of
+``make synth`` has only such ports.
 
-.. list-table:: Port delays
+.. list-table:: Port delays of the ports that leave ``hmb_top``
    :header-rows: 1
 
    * - Ports
@@ -180,28 +183,76 @@ and a unit without them skips them. The delays are listed below.
      - -500 ps
      - 6,000 ps
 
+A port that connects two layout units takes its delays from its connection
+instead. Each connection has an arrival ``A``, the time after the sender's
+earliest register clock by which the sender must drive it. The sender's
+output has a maximum delay of the period minus ``A``, and the receiver's
+input a maximum delay of ``A`` plus a margin of 60 ps, so the two shares of
+every connection add up to the period less the margin. The margin is for the
+wire between the two units and for a skew of up to 40 ps between the earliest
+register clocks of any two units, which the top-level clock tree must keep.
+For hold, every unit input has a minimum delay of 50 ps and every unit output
+a minimum delay of -90 ps, so an output changes no earlier than 90 ps after
+its unit's earliest register clock. That covers the receiver's 50 ps and the
+40 ps of skew. ``syn/hmb_top.sdc`` lists the ports of each wrapper that
+connect to another unit, and a name it lists that the wrapper lacks stops
+the run.
+
+Most connections have an arrival of 1,010 ps, which leaves 1,010 ps to the
+sender and 1,013 ps to the receiver. The connections of the port-to-port
+paths of 3.5 have the arrivals below, chosen so that each chain of units
+fits one period.
+
+.. list-table:: Arrivals of the chains through a unit
+   :header-rows: 1
+
+   * - Chain
+     - Arrivals
+     - Shares (ps)
+   * - A register of the access unit, the distribution or the register file
+       (``run_budget``, the register access request, ``load_busy``,
+       ``rrf_ready``) to the scheduler's register file request, to the
+       register file's grant, to a register of the requester
+     - 250 ps into the scheduler, 810 ps for every requester's ``rrf_req``
+       and ``rrf_addr``, 1,320 ps for ``gnt``
+     - 250 + 60 + 500 + 60 + 450 + 60 + 703 = 2,083
+   * - A register of RA1 (``state``) to RA2's slot release, to a register of
+       the scheduler
+     - 700 ps for ``fault_state``, 1,260 ps for ``slot_released``
+     - 700 + 60 + 500 + 60 + 763 = 2,083
+   * - A register of the test bus (``hop_cmd``) or the distribution
+       (``repair_done``) to the collar's functional block, to the SRAM port
+     - 898 ps for ``hop_cmd`` and ``repair_done``
+     - 898 + 60 + 500 + 625 = 2,083
+
+A requester's own register to its ``rrf_req`` has 810 ps, and ``gnt`` to the
+requester's registers has 703 ps. The chains through the register file's
+grant are the ones that set the 60 ps margin, because three connections
+share one period there.
+
 The SDC sets no clock uncertainty, input transition, driving cell or output
 load, so the reported slacks carry no margin for jitter or on-chip variation.
 
-3.3 Input clock reference
--------------------------
+3.3 Port clock reference
+------------------------
 
 The port delays are given against the ideal clock edge, which is what
-synthesis and placement see. In the chip every unit input is launched by a
-register of another unit whose clock comes from the same tree as the unit's
-own registers, so the launch is delayed by the tree as well. Once a layout unit
-has its clock tree, ``syn/pnr/hold.tcl`` therefore takes every input delay
-from the clock arrival at the unit's earliest register clock pin
-(``set_input_delay -reference_pin``). The pin is the one with the smallest
-clock arrival over both corners. It is chosen before the repair after clock
-tree synthesis and chosen again before the repair after global routing. The
-written SDC carries the reference to the routed design and to
-``syn/pnr/signoff.tcl``, where its latency comes from the extracted
-parasitics at each corner.
+synthesis and placement see. In the chip every unit port is driven or
+sampled by a register of another unit whose clock comes from the same tree
+as the unit's own registers. Once a layout unit has its clock tree,
+``syn/pnr/hold.tcl`` therefore takes every port delay, input and output, from
+the clock arrival at the unit's earliest register clock pin
+(``-reference_pin``). The pin is the one with the smallest clock arrival over
+both corners. It is chosen before the repair after clock tree synthesis and
+chosen again before the repair after global routing. The written SDC carries
+the reference to the routed design and to ``syn/pnr/signoff.tcl``, where its
+latency comes from the extracted parasitics at each corner. Both shares of a
+connection (3.2) are then counted from the earliest register clock of their
+own unit, which is what the 40 ps skew of the top-level tree relates.
 
 The reference changes the checks as listed below.
 
-.. list-table:: Checks with the input clock reference
+.. list-table:: Checks with the port clock reference
    :header-rows: 1
 
    * - Check
@@ -213,31 +264,31 @@ The reference changes the checks as listed below.
      - Launch 50 ps after the earliest register clock, so only the skew
        within the unit is left against it
    * - Input setup
-     - Launch 625 ps after the ideal edge
-     - Launch 625 ps after the earliest register clock, later by its latency
-   * - Outputs
-     - Ideal edge
-     - Ideal edge, unchanged
+     - Launch at the input delay after the ideal edge
+     - Launch at the input delay after the earliest register clock, later by
+       its latency
+   * - Output setup and hold
+     - Capture at the ideal edge
+     - Capture at the earliest register clock, so an output of a unit
+       register changes at least 90 ps after it
    * - Register to register
      - Clock tree
      - Clock tree, unchanged
 
 No register of the unit is clocked before the reference at the corner where
-it was picked, and setup at the inputs is never easier than with the ideal
-edge. The output delays keep the ideal edge, which is the harder case for
-setup. A combinational path from an input to an output is launched at the
-reference and captured at the ideal edge, so without a correction it would be
-charged the unit's own clock latency, although in the chip it neither starts
-nor ends at one of the unit's registers. ``syn/pnr/hold.tcl`` therefore widens
+it was picked. A maximum delay from an input to an output is checked against
+the ideal edge whatever the output's reference, while its launch carries the
+reference latency, so without a correction a path of 3.5 would be charged
+the unit's own clock latency, although in the chip it neither starts nor
+ends at one of the unit's registers. ``syn/pnr/hold.tcl`` therefore widens
 every port-to-port budget of 3.5 by the latest clock arrival at the reference
 pin whenever it takes the reference, so the unit's latency is neither charged
 to such a path nor credited at the slow corner. The budgets are saved as the
 SDC gave them at the first repair, because the written SDC carries the
 widened values, and ``syn/pnr/signoff.tcl`` takes the reference and widens the
 saved budgets once more on the extracted parasitics. The hold check of such a
-path is looser by the reference latency, which is harmless for the paths of
-3.5 because each ends at a register of the neighbour one cycle later. The
-skew between units is left to the top level.
+path runs from 50 ps after the reference at the input to 90 ps after it at
+the output, so the path carries at least the 40 ps of skew between units.
 
 The flow's hold repair inserts the buffers that are still needed, with its
 buffer cap raised to 100% of the instances (``syn/pnr/hold.tcl``) because
@@ -317,10 +368,9 @@ still timed and shows up as a failing path.
 3.5 Port-to-port paths
 ----------------------
 
-A combinational path from an input to an output of a layout unit is timed
-with both port delays, which leaves the unit 833 ps of the clock. In the chip
-the path starts at a register of one unit and ends at a register of another,
-so the wires on both sides need their share as well. ``syn/port_paths.tcl``
+A combinational path from an input to an output of a layout unit starts at
+a register of one unit and ends at a register of another, so the units on
+both sides need their share of the period as well. ``syn/port_paths.tcl``
 links every unit module of the netlist of ``make synth-pnr`` as the top in
 turn and lists every input bit that reaches an output bit through logic
 alone, with the delay of its longest path at the slow corner, without wires.
@@ -332,9 +382,10 @@ unit is the APB slave, the TAP and the register file, whose paths between
 them all start or end at registers.
 
 A path that stays is held by ``set_max_delay`` in ``syn/hmb_top.sdc`` to a
-share of the unit's 833 ps, with its reason beside it. The shares are 200 ps
-for a gate or two, 500 ps for decode and arbitration logic and 700 ps for the
-collar's functional data path. The paths are listed below by port group, with
+share of the period, with its reason beside it. The limit is the share plus
+the maximum delays of its two ports, which the check charges. The shares are
+200 ps for a gate or two, 500 ps for decode and arbitration logic, 450 ps for
+the register file's grant and 700 ps for the collar's functional data path. The paths are listed below by port group, with
 the number of bit paths and the longest delay of the group. The collar rows
 count the bit paths of all 15 collar modules.
 
@@ -417,7 +468,7 @@ count the bit paths of all 15 collar modules.
      - ``gnt``
      - 27
      - 297
-     - Kept, 500 ps. A port is granted in the cycle of its request, which the
+     - Kept, 450 ps. A port is granted in the cycle of its request, which the
        four-cycle register port wait (interface 11.1) relies on.
    * - ``sched``
      - ``diag_stopped``, ``load_busy``, ``load_rrf_ready``, ``run_cmd_open``
@@ -447,7 +498,7 @@ have the sequencer and the register file once the readback is registered.
 Two of the kept groups still run through a unit and back to the one they
 came from, as the store readback did: the register file grant returns to
 each requester, and the scheduler's register file request returns as its
-grant through the register file, so its two shares add up to 1,000 ps. They
+grant through the register file, so its two shares add up to 950 ps. They
 carry a few gates each instead of a store multiplexer. Registering them
 would move the register port wait by a cycle, which the specification fixes,
 so they are budgeted and left unchanged. The status paths of the scheduler
