@@ -33,8 +33,8 @@ below.
    * - ``hmb_sched_walk``
      - Read-modify-write pass over the RRF words at the end of a REPAIR run.
        It clears the fresh flags of the memories that passed their retest
-       and, after an ABORT, drops the fresh spares of the others (sections 4
-       and 5).
+       and, after an ABORT, drops the fresh spares of the repaired memories
+       whose retest has not ended (sections 4 and 5).
    * - ``hmb_sched_ffs``
      - Lowest set bit of a mask as a tree of two-input muxes.
 
@@ -325,12 +325,16 @@ The scheduler waits until every slot is released and every started memory has
 reported. The aborted memories are then set to NOT_TESTED.
 
 In a REPAIR run the scheduler then visits, by read-modify-write, every memory
-that was repaired in this run and has not passed its retest, and every aborted
-memory. Every spare of such a memory whose fresh flag is set is cleared, and
-the memory is set to NOT_TESTED. The fresh flags of memories that passed their
-retest are cleared in the same pass. The chains are then reloaded and the
-command ends. An ABORT during the load between two rounds takes effect when
-the load has finished.
+that was repaired in this run and whose retest has not ended. Every spare of
+such a memory whose fresh flag is set is cleared, and the memory is set to
+NOT_TESTED. RA2 writes the new spares of a memory before it reports REPAIRED,
+also after the ABORT, so a dropped report with status REPAIRED marks its
+memory as repaired in the same way as a counted one. The fresh flags of
+memories that passed their retest are cleared in the same pass. An aborted
+memory that was not repaired in this run is not visited, and its word keeps
+its spares and fresh flags. The chains are then reloaded and the command
+ends. An ABORT during the load between two rounds takes effect when the load
+has finished.
 
 ABORT has no effect while an abort is already in progress, while the run is
 already ending (fresh-flag pass, reload), during LOAD and FUSE_SENSE or

@@ -382,6 +382,8 @@ module hmb_sched
 
   // The walk that ends a REPAIR command visits every memory in walk_mask.
   // Memories in walk_drop lose their fresh spares, the others only the flags.
+  // Aborted memories are not visited as such, so a memory whose spares this
+  // command never wrote keeps its word, fresh flags included.
   always_comb begin
     walk_load = 1'b0;
     walk_mask = proven;
@@ -397,8 +399,8 @@ module hmb_sched
       end
       DRAIN: begin
         walk_load = drain_end && repair_cmd;
-        walk_mask = proven | unproven | aborted;
-        walk_drop = unproven | aborted;
+        walk_mask = proven | unproven;
+        walk_drop = unproven;
       end
       default: begin
         walk_load = 1'b0;
@@ -486,6 +488,10 @@ module hmb_sched
         end else begin
           unproven[report_index] <= 1'b0;
         end
+      end else if (report.valid && repair_cmd && report_repaired) begin
+        // RA2 writes the word before it reports REPAIRED, so a report that
+        // the abort drops still leaves new fresh spares for the walk to take.
+        unproven[report_index] <= 1'b1;
       end
 
       case (state)

@@ -26,6 +26,9 @@ module hmb_sched_sva
     input logic       [   BUDGET_W-1:0]                  budget,
     input logic                                          running,
     input logic                                          report_valid,
+    input logic       [  MEM_IDX_W-1:0]                  report_index,
+    input logic                                          repair_report,
+    input logic                                          report_drop,
     input logic       [ OUTSTAND_W-1:0]                  outstanding,
     input logic                                          done,
     input logic                                          busy,
@@ -69,7 +72,12 @@ module hmb_sched_sva
     input logic                                          diag_resume,
     input logic                                          sense_start,
     input logic                                          prog_start,
-    input logic                                          fuse_abort
+    input logic                                          fuse_abort,
+    input logic                                          repair_run,
+    input logic                                          run_clear,
+    input logic                                          walk_start,
+    input logic                                          walk_drain,
+    input logic       [NUM_COLLARS-1:0]                  walk_drop
 );
 
   default clocking cb @(posedge clk);
@@ -343,6 +351,32 @@ module hmb_sched_sva
   assert property (head_pop && started_q && !pick_load |-> head_mem_id > last_start_q);
 
   // ===========================================================================
+  // Fresh spares dropped at the end of a REPAIR
+  // ===========================================================================
+  logic [NUM_COLLARS-1:0] repaired_seen;
+  logic [NUM_COLLARS-1:0] repaired_dropped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || run_clear) begin
+      repaired_seen    <= '0;
+      repaired_dropped <= '0;
+    end else if (repair_report && repair_run) begin
+      repaired_seen[report_index] <= 1'b1;
+      if (report_drop) begin
+        repaired_dropped[report_index] <= 1'b1;
+      end
+    end
+  end
+
+  // only memories that this command repaired lose spares
+  a_walk_drop_repaired :
+  assert property (walk_start |-> (walk_drop & ~repaired_seen) == '0);
+
+  // a repair whose report the abort dropped is still taken out
+  a_walk_drop_aborted :
+  assert property (walk_start && walk_drain |-> (repaired_dropped & ~walk_drop) == '0);
+
+  // ===========================================================================
   // Diagnosis and fuse commands
   // ===========================================================================
   a_diag_one_slot :
@@ -392,6 +426,9 @@ bind hmb_sched hmb_sched_sva #(
     .budget       (run.budget),
     .running      ((state == RUN) || clear_all),
     .report_valid (report.valid),
+    .report_index (report_index),
+    .repair_report(report.valid && report_repaired),
+    .report_drop  (report_dropped),
     .outstanding  (outstanding),
     .done         (done),
     .busy         (active || power_on),
@@ -435,5 +472,10 @@ bind hmb_sched hmb_sched_sva #(
     .diag_resume  (diag.resume),
     .sense_start  (fuse.sense_start),
     .prog_start   (fuse.prog_start),
-    .fuse_abort   (fuse.abort)
+    .fuse_abort   (fuse.abort),
+    .repair_run   (repair_cmd),
+    .run_clear    (clear_all),
+    .walk_start   (walk_load),
+    .walk_drain   (state == DRAIN),
+    .walk_drop    (walk_drop)
 );
