@@ -269,3 +269,8 @@ The findings are listed in the table below.
      - Medium
      - ``syn/pnr/hold.tcl`` adds 25 ps of hold uncertainty at the clock pins of the RAM macros before each repair and removes it afterwards, so the repair buffers the paths into the macros for 35 ps. The written SDC and the signoff check them without the uncertainty, and the clock is not changed.
      - ``make pnr PNR_UNIT=seq``, on an earlier tree that ``make pnr-netlists`` shows gives the same netlist, ended with a hold slack of +20.5 ps at the fast corner (physical design notes, section 3.3).
+   * - R-49
+     - An ABORT in a REPAIR command made the fresh-flag walk drop the fresh spares of every memory still testing, also of a memory that the command never repaired. Collar 2 of the test build, holding row spare 0 on row 5 and spare IO 0 on IO 26 with both fresh flags set from an RRF_CMD write, read an empty word after an ABORT during its first March C pass, and the chain reload took both spares out of the collar.
+     - High
+     - The walk after an ABORT drops the fresh spares only of memories that the command repaired and whose retest has not ended. A report with status REPAIRED that the ABORT drops still marks its memory, because RA2 writes the new spares before it reports. Every other word keeps its spares and fresh flags (interface specification 5.5). The checker ``a_walk_drop_repaired`` asserts that the walk drops no memory without a REPAIRED report in the command, and ``a_walk_drop_aborted`` that it drops every memory whose REPAIRED report the ABORT dropped.
+     - ``test_spec_probes[abort_keeps_unrepaired_word]`` and the checkers ``a_walk_drop_repaired`` and ``a_walk_drop_aborted``.
