@@ -575,9 +575,12 @@ ABORT is taken keeps its result and is counted. In a REPAIR command, every
 memory that the command repaired and whose retest has not ended loses the
 spares whose fresh flag is set and is set to NOT_TESTED, and the chains are
 reloaded before the command ends. A memory still TESTING at the ABORT whose
-new spares were written before its report is such a memory, because the
-fresh flags mark the spares that are not yet proven. The word of a memory
-that the command did not repair keeps its spares and fresh flags.
+new spares were written before its report was taken is such a memory,
+because the fresh flags mark the spares that are not yet proven. RA2 writes
+new spares for a memory still TESTING at the ABORT only when its write to
+the repair register file is granted in the cycle in which the ABORT is taken
+or in the next cycle. The word of a memory that the command did not repair
+keeps its spares and fresh flags.
 During FUSE_PROG, ABORT lets the record being programmed finish, including
 its verify and fused flag, and the command ends there. ABORT has no effect on
 LOAD and FUSE_SENSE, which run to their end. In DIAG, ABORT while running or

@@ -49,7 +49,8 @@ The ports are listed below.
      - Versioned fault state per slot and the ``take`` pulse back to RA1.
    * - ``report``
      - ``hmb_report_if.ra2``
-     - One report per memory (``valid``, ``mem``, ``status``).
+     - One report per memory (``valid``, ``mem``, ``status``), and the
+       scheduler's ``abort`` flag back to the write-back.
    * - ``rrf``
      - ``hmb_rrf_if.req_port``
      - Read and write requests to the repair register file.
@@ -203,6 +204,20 @@ If the lines do not fit the free spares of the word read back, the word is
 not written and the memory is reported IRREPARABLE. This cannot happen when
 the spares left given by RA1 match the word.
 
+The scheduler raises ``report.abort`` from a register in the cycle after it
+takes an ABORT and holds it until the command has ended. While the flag is
+high, a job that reaches the placement, or whose write still waits for its
+grant, writes nothing and is reported NOT_TESTED, and the scheduler drops
+that report. A job that waits for its grant withdraws its write request,
+which is the one exception to the port protocol of the repair register file.
+In the controller the exception is never used, because only the clear pass,
+the fuse port and a register access that has waited go ahead of RA2, and
+none of them is active during a run (repair storage notes, section 1.2). A
+write granted before the job sees the flag completes and is reported
+REPAIRED, which gives the write window of interface 5.5. The flag steers
+only the next state of the write-back, so it adds no path from an input
+port to an output port of RA2.
+
 Reports leave in the order the final states were taken.
 
 4. Storage
@@ -338,7 +353,11 @@ specification's 1,024 cycles while the final state is published within about
    * - ``a_report_after_release``
      - A memory is reported only after its final state was released.
    * - ``a_req_held``
-     - A file request is held with stable fields until granted.
+     - A file request is held with stable fields until granted, except a
+       write that ``report.abort`` withdraws.
+   * - ``a_abort_no_write``
+     - No write is granted once ``report.abort`` has been high for more
+       than one cycle.
    * - ``a_write_repair_mode``
      - The file is written only for a memory run in REPAIR or RETEST.
    * - ``a_write_after_read``

@@ -320,21 +320,23 @@ ABORT during a run pulses ``slot.abort`` in the next cycle, stops every new
 start and empties the ready queue. Every memory that is TESTING in the
 acceptance cycle and does not report in it is marked aborted, and its report
 is dropped when it arrives. A report taken in the acceptance cycle is counted,
-so that memory keeps its result.
-The scheduler waits until every slot is released and every started memory has
-reported. The aborted memories are then set to NOT_TESTED.
+so that memory keeps its result. ``report.abort`` is registered high from the
+cycle after the acceptance to the cycle of ``run.done``, and RA2 writes no new
+spares once it has seen it (RA2 notes, section 3.6). The scheduler waits until
+every slot is released and every started memory has reported. The aborted
+memories are then set to NOT_TESTED.
 
 In a REPAIR run the scheduler then visits, by read-modify-write, every memory
 that was repaired in this run and whose retest has not ended. Every spare of
 such a memory whose fresh flag is set is cleared, and the memory is set to
 NOT_TESTED. RA2 writes the new spares of a memory before it reports REPAIRED,
-also after the ABORT, so a dropped report with status REPAIRED marks its
-memory as repaired in the same way as a counted one. The fresh flags of
-memories that passed their retest are cleared in the same pass. An aborted
-memory that was not repaired in this run is not visited, and its word keeps
-its spares and fresh flags. The chains are then reloaded and the command
-ends. An ABORT during the load between two rounds takes effect when the load
-has finished.
+and a write granted just after the ABORT still completes (interface 5.5), so a
+dropped report with status REPAIRED marks its memory as repaired in the same
+way as a counted one. The fresh flags of memories that passed their retest are
+cleared in the same pass. An aborted memory that was not repaired in this run
+is not visited, and its word keeps its spares and fresh flags. The chains are
+then reloaded and the command ends. An ABORT during the load between two
+rounds takes effect when the load has finished.
 
 ABORT has no effect while an abort is already in progress, while the run is
 already ending (fresh-flag pass, reload), during LOAD and FUSE_SENSE or

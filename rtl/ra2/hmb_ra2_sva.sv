@@ -30,9 +30,10 @@ module hmb_ra2_sva
     input logic      [ SPARE_COLS-1:0]            state_must_col_valid,
     input logic      [ SPARE_COLS-1:0][ IO_W-1:0] state_must_col,
 
-    // report
+    // report and abort
     input logic                report_valid,
     input logic [COLLAR_W-1:0] report_mem,
+    input logic                abort,
 
     // repair register file port
     input logic                     rrf_req,
@@ -62,6 +63,7 @@ module hmb_ra2_sva
   logic      [   COLLAR_W-1:0] take_mem;
   logic      [SPARE_CNT_W-1:0] write_rows;
   logic      [SPARE_CNT_W-1:0] write_cols;
+  logic                        abort_q;
 
   assign write_rows = desc_of(rrf_addr).spare_rows;
   assign write_cols = desc_of(rrf_addr).spare_cols;
@@ -81,10 +83,12 @@ module hmb_ra2_sva
       released_mem <= '0;
       read_seen    <= 1'b0;
       read_addr    <= '0;
+      abort_q      <= 1'b0;
       for (int unsigned m = 0; m < MAX_COLLARS; m++) begin
         mem_mode[m] <= MODE_TEST;
       end
     end else begin
+      abort_q <= abort;
       for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
         if (start[s]) begin
           slot_started[s] <= 1'b1;
@@ -173,14 +177,21 @@ module hmb_ra2_sva
   // ===========================================================================
   // Repair register file
   // ===========================================================================
+  // A write still waiting for its grant is dropped once the abort is seen.
   a_req_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rrf_req && !rrf_gnt |=> rrf_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    rrf_req && !rrf_gnt && !(rrf_we && abort) |=> rrf_req && $stable(
       rrf_we
   ) && $stable(
       rrf_addr
   ) && (!rrf_we || $stable(
       rrf_wdata
   )));
+
+  // no write grant after the first cycle of the abort
+  a_abort_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+    abort && abort_q |-> !(rrf_req && rrf_we && rrf_gnt));
 
   a_write_repair_mode :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
@@ -241,6 +252,7 @@ bind hmb_ra2 hmb_ra2_sva #(
     .state_must_col      (granted_state.must_col),
     .report_valid        (report.valid),
     .report_mem          (report.mem),
+    .abort               (report.abort),
     .rrf_req             (rrf.req),
     .rrf_we              (rrf.we),
     .rrf_addr            (rrf.addr),

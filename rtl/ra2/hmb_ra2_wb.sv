@@ -108,6 +108,10 @@ module hmb_ra2_wb
     end
   end
 
+  // The scheduler drops the report of an aborted memory, so after an ABORT a
+  // job that reaches PLACE, or still waits for its write grant, writes nothing
+  // and its word keeps the spares it had. That wait is the one place where a
+  // raised request is dropped before its grant.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       wb_state <= WB_IDLE;
@@ -131,16 +135,22 @@ module hmb_ra2_wb
           end
         end
         WB_PLACE: begin
-          // lines that no longer fit the word are never written
-          if (fits) begin
+          if (report.abort) begin
+            status   <= ST_NOT_TESTED;
+            wb_state <= WB_REPORT;
+          end else if (fits) begin
             wb_state <= WB_WRITE;
           end else begin
+            // lines that no longer fit the word are never written
             status   <= ST_IRREPARABLE;
             wb_state <= WB_REPORT;
           end
         end
         WB_WRITE: begin
           if (rrf.gnt) begin
+            wb_state <= WB_REPORT;
+          end else if (report.abort) begin
+            status   <= ST_NOT_TESTED;
             wb_state <= WB_REPORT;
           end
         end

@@ -723,6 +723,7 @@ module hmb_sched
   assign run.run_cycles     = run_cycles_out;
   assign slot.abort         = abort_pulse;
   assign slot.abort_stop_en = abort_stop_q;
+  assign report.abort       = abort_seen;
   assign load.req           = load_req;
   assign fuse.sense_start   = sense_start;
   assign fuse.prog_start    = prog_start;

@@ -77,7 +77,8 @@ module hmb_sched_sva
     input logic                                          run_clear,
     input logic                                          walk_start,
     input logic                                          walk_drain,
-    input logic       [NUM_COLLARS-1:0]                  walk_drop
+    input logic       [NUM_COLLARS-1:0]                  walk_drop,
+    input logic                                          ra2_abort
 );
 
   default clocking cb @(posedge clk);
@@ -376,6 +377,10 @@ module hmb_sched_sva
   a_walk_drop_aborted :
   assert property (walk_start && walk_drain |-> (repaired_dropped & ~walk_drop) == '0);
 
+  // RA2 has seen the abort by the time any report is dropped
+  a_drop_abort_seen :
+  assert property (report_valid && report_drop |-> ra2_abort);
+
   // ===========================================================================
   // Diagnosis and fuse commands
   // ===========================================================================
@@ -477,5 +482,6 @@ bind hmb_sched hmb_sched_sva #(
     .run_clear    (clear_all),
     .walk_start   (walk_load),
     .walk_drain   (state == DRAIN),
-    .walk_drop    (walk_drop)
+    .walk_drop    (walk_drop),
+    .ra2_abort    (report.abort)
 );

@@ -23,6 +23,7 @@ module hmb_pnr_ra2
     output logic                       report_valid,
     output logic        [COLLAR_W-1:0] report_mem,
     output mem_status_e                report_status,
+    input  logic                       report_abort,
 
     // repair register file
     output logic                     rrf_req,
@@ -53,6 +54,7 @@ module hmb_pnr_ra2
   assign report_valid  = report.valid;
   assign report_mem    = report.mem;
   assign report_status = report.status;
+  assign report.abort  = report_abort;
 
   // repair register file
   assign rrf_req       = rrf.req;

@@ -43,9 +43,10 @@ module hmb_pnr_sched
     input  logic      [NUM_SLOTS-1:0]                  slot_released,
 
     // RA2 report
-    input logic                       report_valid,
-    input logic        [COLLAR_W-1:0] report_mem,
-    input mem_status_e                report_status,
+    input  logic                       report_valid,
+    input  logic        [COLLAR_W-1:0] report_mem,
+    input  mem_status_e                report_status,
+    output logic                       report_abort,
 
     // repair register file
     output logic                     rrf_req,
@@ -128,6 +129,7 @@ module hmb_pnr_sched
   assign report.valid       = report_valid;
   assign report.mem         = report_mem;
   assign report.status      = report_status;
+  assign report_abort       = report.abort;
 
   // repair register file
   assign rrf_req            = rrf.req;

@@ -27,6 +27,7 @@ module hmb_ra_tb
     input logic [NUM_SLOTS*AFAIL_W-1:0] fails,
 
     // report
+    input  logic                report_abort,
     output logic                report_valid,
     output logic [COLLAR_W-1:0] report_mem,
     output logic [STATUS_W-1:0] report_status,
@@ -100,6 +101,7 @@ module hmb_ra_tb
   assign report_valid  = report.valid;
   assign report_mem    = report.mem;
   assign report_status = report.status;
+  assign report.abort  = report_abort;
 
   // ===========================================================================
   // Repair register file responder

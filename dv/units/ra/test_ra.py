@@ -240,7 +240,8 @@ class RaBench:
         if clock:
             Clock(dut.clk, 2, unit="ns").start()
         for name in ("start", "mem", "mode", "rows_avail", "cols_avail", "sched_abort",
-                     "abort_stop_en", "fails", "rrf_stall", "bd_we", "bd_addr", "bd_wdata"):
+                     "abort_stop_en", "report_abort", "fails", "rrf_stall", "bd_we", "bd_addr",
+                     "bd_wdata"):
             getattr(dut, name).value = 0
         dut.rrf_rd_lat.value = 2
         dut.rst_n.value = 0
