@@ -155,7 +155,7 @@ dict set unit_ports hmb_pnr_ra1 {
 }
 dict set unit_ports hmb_pnr_ra2 {
   slot_start {} slot_mem {} slot_mode {} slot_released release fault_state fault
-  fault_take {} report_valid {} report_mem {} report_status {}
+  fault_take {} report_valid {} report_mem {} report_status {} report_abort {}
   rrf_req request rrf_we {} rrf_addr request rrf_wdata {} rrf_gnt grant
   rrf_rvalid {} rrf_rdata {}
 }
@@ -178,7 +178,7 @@ dict set unit_ports hmb_pnr_sched {
   slot_start {} slot_mem {} slot_desc {} slot_mode {} slot_rows_avail {}
   slot_cols_avail {} slot_abort {} slot_abort_stop_en {} slot_busy {}
   slot_end_sent {} slot_halt {} slot_released release
-  report_valid {} report_mem {} report_status {}
+  report_valid {} report_mem {} report_status {} report_abort {}
   rrf_req request rrf_we {} rrf_addr request rrf_wdata {} rrf_gnt grant
   rrf_rvalid {} rrf_rdata {} spare_use {}
   load_req {} load_busy early load_done {} load_error {} load_repair_done {}

@@ -72,6 +72,15 @@ export SKIP_REPORT_METRICS = 1
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN ?= 10
 
+# The test bus outputs are mostly flop outputs with a hold buffer each, and
+# the routed unit took a later reference pin than its last repair did, which
+# left one output 0.1 ps short of hold with the 10 ps margin.
+HMB_HOLD_MARGIN_tbus = 20
+
+ifneq ($(HMB_HOLD_MARGIN_$(HMB_UNIT)),)
+  export HOLD_SLACK_MARGIN = $(HMB_HOLD_MARGIN_$(HMB_UNIT))
+endif
+
 # Before each repair after the clock tree, hold.tcl takes the input delays
 # from the clock tree and lets hold buffers reach this percentage of the
 # instances.
