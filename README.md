@@ -346,34 +346,34 @@ one at a time, because all 16 under one wrapper needed a die at 10%
 utilization for their 6,735 ports in `make pnr`, and its routing did not fit
 the machine's memory.
 
-Once the clock tree exists, a unit's input delays are taken from the
+The SDC splits every connection between two layout units into a share for
+the sender and a share for the receiver. The two add up to the 2,083 ps
+period less a 60 ps margin, which is left for the wire between the units and
+for up to 40 ps of skew between their earliest register clocks, and every
+unit output has a minimum delay that covers the receiver's hold and that skew
+(`doc/physical.rst`, section 3.2). The chains that cross a unit from port to
+port (the register file grant, the scheduler's register file request, RA2's
+slot release and the collar's functional blocking) have shares of their own,
+and each chain fits one period. Of the two ways to show that the laid-out
+units meet the clock between them, budgets whose shares fit the period or
+one timing run of the assembled layout, this tree takes the first. Every
+unit was laid out again with these budgets and signed off at both corners.
+No timing run of the assembled layout was made, so the wires between units
+and the top-level clock tree are covered only by the margin, which the
+top level must keep.
+
+Once the clock tree exists, a unit's port delays are taken from the
 earliest clock arrival at its registers, and every port-to-port budget of
 the SDC is widened by the clock arrival at that register, so a path that
 crosses the unit from port to port is neither charged nor credited with the
 unit's own clock latency (`doc/physical.rst`, sections 3.3 and 3.5). The
 RA1 halt and the scheduler's status and CTRL.ABORT_STOP leave their units
-from flops, so they cross no unit from port to port. The signoff reports each unit's worst path from an input to
-an output at both corners, or none where the unit has no such path.
+from flops, so they cross no unit from port to port. The signoff reports
+each unit's worst path from an input to an output at both corners, or none
+where the unit has no such path.
 
-Every unit in the table below was laid out with this tree's SDC and flow
-configuration, apart from the test bus's utilization line, which the two
-earliest trees lack. The scheduler was laid out on this release's RTL, the
-access unit and the repair register file on the RTL of commit 72d1898, the
-test bus on the RTL of the first release candidate (commit 295c0da), and the
-other units on two earlier trees, whose RTL differs from that commit's only
-in the access unit, the run interface, the top-level controller and the ID
-constant in the package. `make pnr-netlists` synthesizes each unit as
-`make pnr` does and gives its cell count and the checksum of its netlist
-without the attribute lines, which carry source line numbers. It gave every
-unit but the scheduler the same checksum and cell count on this release's
-RTL as on commit 72d1898, and earlier runs gave the same from that RTL back
-to the tree of each layout, so each layout stands for this release. Each
-large unit (RA1, RA2, the sequencer) was routed alone with `PNR_CORES=8`,
-beside small units with 2 cores and tests of at most a few GB. The access
-unit and the repair register file ran with 2 cores each, three units at a
-time beside the CI run on two CPUs, the scheduler with 3 cores beside the
-full build's synthesis and tests, and the other small units of the earlier
-trees one or two at a time with 2 or 3 cores.
+Every unit in the table below was laid out on this tree's RTL, SDC and flow
+configuration. HMB_LAYOUT_CORES_TEXT
 
 Every unit below reached the end of the flow in `make pnr` (figures from
 `syn/pnr_report.py`) with every net routed, no router DRC violation and no
