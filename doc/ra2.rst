@@ -191,17 +191,19 @@ beyond the one per line that the emission already needs.
 The write-back unit handles one memory at a time. For a REPAIRED memory it
 reads the memory's word, holding the request until ``gnt`` and waiting for
 ``rvalid`` (the read data may come any number of cycles after the grant).
-The k-th line of a list is placed in the k-th spare of its kind that is not
-valid in the word, counting only indexes below the descriptor's
-``spare_rows`` or ``spare_cols``. A placed spare gets ``valid`` = 1,
-``fresh`` = 1, ``fused`` = 0 and the row address or the IO index. Every other
-field of the word is written back unchanged. ``report.valid`` is asserted for
-one cycle after the write is granted. Memories whose status needs no write
-are reported without a file access.
+The spares used by the word read back are counted with ``spare_use_of``,
+the package function behind the spare use table, and the k-th line of a list
+is placed in spare ``used + k`` of its kind (interface specification 10.3).
+A placed spare gets ``valid`` = 1, ``fresh`` = 1, ``fused`` = 0 and the row
+address or the IO index. Every other field of the word is written back
+unchanged. ``report.valid`` is asserted for one cycle after the write is
+granted. Memories whose status needs no write are reported without a file
+access.
 
-If the lines do not fit the free spares of the word read back, the word is
-not written and the memory is reported IRREPARABLE. This cannot happen when
-the spares left given by RA1 match the word.
+If the lines do not fit between the spares used and the descriptor's
+``spare_rows`` or ``spare_cols``, the word is not written and the memory is
+reported IRREPARABLE. This cannot happen when the spares left given by RA1
+match the word.
 
 Reports leave in the order the final states were taken.
 
@@ -347,3 +349,8 @@ specification's 1,024 cycles while the final state is published within about
      - A spare that was valid in the word read is written back unchanged.
    * - ``a_new_row_fresh``, ``a_new_col_fresh``
      - A new spare is fresh, not fused, and within the descriptor's spares.
+   * - ``a_new_row_above_valid``, ``a_new_col_above_valid``
+     - No spare of the new spare's kind above it, within the descriptor's
+       spares, was valid in the word read.
+   * - ``a_new_row_packed``, ``a_new_col_packed``
+     - The field right below a new spare is valid in the word written.
