@@ -18,11 +18,16 @@ from hmb_model.microcode import (ALGORITHMS, CASES, OPS_PER_WORD, Element, build
                                  image_text, load_image)
 from hmb_model.ra import (check_cover, early_abort, normalized_repair_rate, repair_rate,
                           solve, solve_by_subsets)
-from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds
+from hmb_model.rounds import (REPAIR_ROUNDS, aborted_file, allocate, free_spares,
+                              repair_rounds, spares_left)
 from hmb_model.workload import ALPHA, BETA, fault_maps, polya_pmf
 
 SMALL = Descriptor(rows=5, mux_log2=1, width=4)
 FLAT = Descriptor(rows=8, mux_log2=0, width=8)
+
+# geometries of test build collars 0 and 2
+SHORT = Descriptor(rows=16, mux_log2=0, width=8)
+NARROW = Descriptor(rows=20, mux_log2=2, width=32, spare_rows=2, spare_cols=2)
 
 
 # =============================================================================
@@ -347,14 +352,121 @@ def test_rounds_faulty_spare_rows():
 
 
 def test_rounds_start_from_valid_spares():
+    # Row spare 1 and column spare 1 are valid, so the must-repair row takes
+    # row spare 2, and the retest that fails on spare row 2 takes row spare 3.
     program = load_program("march_c")
-    faults = spare_row_chain(1) + [dict(kind="SA0", index=1, bit=7)]
-    outcome = repair_rounds(FLAT, program, faults, Repair(rows={3: 2}, cols={1: 7}))
+    faults = [dict(kind="SA1", index=5, bit=bit) for bit in range(5)]
+    faults += [dict(kind="SA0", space="SPARE_ROW", index=2, bit=3),
+               dict(kind="SA0", index=1, bit=7)]
+    outcome = repair_rounds(FLAT, program, faults, Repair(rows={1: 2}, cols={1: 7}))
     assert outcome.status == "REPAIRED" and len(outcome.rounds) == 3
-    assert outcome.rounds[0].added == Repair(rows={0: 5})
-    assert outcome.repair == Repair(rows={3: 2, 0: 5, 1: 5}, cols={1: 7})
+    assert outcome.rounds[0].cells == {(5, io) for io in range(5)}
+    assert outcome.rounds[0].added == Repair(rows={2: 5})
+    assert outcome.rounds[1].cells == {(5, 3)}
+    assert outcome.rounds[1].added == Repair(rows={3: 5})
+    assert outcome.repair == Repair(rows={1: 2, 2: 5, 3: 5}, cols={1: 7})
     assert not repair_rounds(FLAT, program, spare_row_chain(0),
                              Repair(rows={i: i for i in range(4)})).rounds[0].solution.repairable
+
+
+# =============================================================================
+# Spare order
+# =============================================================================
+def test_free_spares_above_highest_valid():
+    assert free_spares(4, {}) == [0, 1, 2, 3]
+    assert free_spares(4, {0: 9}) == [1, 2, 3]
+    assert free_spares(4, {1: 9}) == [2, 3]
+    assert free_spares(4, {0: 1, 2: 5}) == [3]
+    assert free_spares(4, {3: 4}) == []
+    assert free_spares(0, {}) == []
+
+    # fields at or above the descriptor's count are not looked at
+    assert free_spares(2, {2: 18, 3: 19}) == [0, 1]
+    assert spares_left(NARROW, Repair(rows={2: 18, 3: 19}, cols={2: 30, 3: 31})) == (
+        [0, 1], [0, 1])
+    assert spares_left(SHORT, Repair(rows={1: 15}, cols={0: 7})) == ([2, 3], [1, 2, 3])
+    assert spares_left(SHORT, None) == ([0, 1, 2, 3], [0, 1, 2, 3])
+
+
+def test_allocate_right_above_highest_valid():
+    after, added = allocate(SHORT, Repair(rows={1: 15}, cols={0: 7}), [3], [2])
+    assert added == Repair(rows={2: 3}, cols={1: 2})
+    assert after == Repair(rows={1: 15, 2: 3}, cols={0: 7, 1: 2})
+    after, added = allocate(SHORT, Repair(rows={0: 6, 1: 9}), [11, 4], [])
+    assert added == Repair(rows={2: 4, 3: 11})
+
+
+def test_rounds_new_rows_consecutive():
+    # two rows of five failing IOs need two row spares, 2 and 3 above row
+    # spare 1, and row spare 0 stays free
+    program = load_program("march_c")
+    faults = [dict(kind="SA1", index=row, bit=bit) for row in (3, 5) for bit in range(5)]
+    outcome = repair_rounds(FLAT, program, faults, Repair(rows={1: 6}))
+    assert outcome.status == "REPAIRED" and len(outcome.rounds) == 2
+    assert outcome.rounds[0].added == Repair(rows={2: 3, 3: 5})
+    assert 0 not in outcome.repair.rows
+
+
+def test_rounds_lines_that_do_not_fit():
+    # Row spare 2 and column spare 3 are valid, so one row spare is left and
+    # no column spare. Two single cells need two lines, so the memory is
+    # irreparable and nothing is written.
+    program = load_program("march_c")
+    faults = [dict(kind="SA0", index=1, bit=2), dict(kind="SA1", index=4, bit=5)]
+    start = Repair(rows={2: 6}, cols={3: 1})
+    outcome = repair_rounds(FLAT, program, faults, start)
+    assert outcome.status == "IRREPARABLE" and len(outcome.rounds) == 1
+    assert outcome.rounds[0].cells == {(1, 2), (4, 5)}
+    assert not outcome.rounds[0].solution.repairable
+    assert outcome.repair == start and outcome.rounds[0].added == Repair()
+
+
+def test_rounds_faulty_spare_above_free():
+    # Row spare 3 serves row 4 and spare row 3 has IO 0 stuck. No row spare
+    # is left above it, so the cell takes column spare 0 and the retest
+    # passes, reading IO 0 from spare IO 0 of spare row 3.
+    program = load_program("mats_plus")
+    faults = [dict(kind="SA1", space="SPARE_ROW", index=3, bit=0)]
+    outcome = repair_rounds(SHORT, program, faults, Repair(rows={3: 4}))
+    assert outcome.status == "REPAIRED" and len(outcome.rounds) == 2
+    assert outcome.rounds[0].cells == {(4, 0)}
+    assert outcome.rounds[0].added == Repair(cols={0: 0})
+    assert outcome.repair == Repair(rows={3: 4}, cols={0: 0})
+
+
+# =============================================================================
+# ABORT in REPAIR
+# =============================================================================
+def word_of(fields, flags):
+    return fuse.RepairWord.from_registers(fields, flags)
+
+
+def test_abort_keeps_words_not_written():
+    # Row spare 0 on row 5 and column spare 0 on IO 26, both fresh
+    # (RRF_DATA 0x00008005, 0, 0x0000801A, 0 and RRF_FLAGS 0x11).
+    words = {2: word_of([0x8005, 0, 0, 0, 0x801A, 0, 0, 0], 0x11),
+             6: word_of([0xC003, 0x8007, 0, 0, 0, 0, 0, 0x8001], 0x82)}
+    after = aborted_file(words, written=set())
+    assert after == words
+    assert after[2].fields == [0x8005, 0, 0, 0, 0x801A, 0, 0, 0] and after[2].flags == 0x11
+    assert after[6].flags == 0x82
+
+
+def test_abort_drops_fresh_spares_of_written_memories():
+    # Collar 2 got row spare 1 on row 12 in this command, beside its two
+    # fresh spares from before. Collar 6 was not written and collar 9 passed
+    # its retest, so both keep their words. Collar 12 keeps the spares whose
+    # fresh flag is clear.
+    written = word_of([0x8005, 0x800C, 0, 0, 0x801A, 0, 0, 0], 0x13)
+    other = word_of([0xC003, 0x8007, 0, 0, 0, 0, 0, 0x8001], 0x82)
+    passed = word_of([0x8002, 0, 0, 0, 0, 0, 0, 0], 0x01)
+    mixed = word_of([0xC003, 0x8007, 0, 0, 0x8004, 0, 0, 0], 0x02)
+    after = aborted_file({2: written, 6: other, 9: passed, 12: mixed},
+                         written={2, 9, 12}, passed={9})
+    assert after[2].fields == [0] * 8 and after[2].flags == 0
+    assert after[6] == other and after[6].flags == 0x82
+    assert after[9] == passed and after[9].flags == 0x01
+    assert after[12].fields == [0xC003, 0, 0, 0, 0x8004, 0, 0, 0] and after[12].flags == 0
 
 
 def test_rates():

@@ -4,6 +4,7 @@
 
 from dataclasses import dataclass, field
 
+from .fuse import Spare
 from .march import expand
 from .memory import FaultyMemory, Repair, failing_cells
 from .ra import solve
@@ -32,13 +33,32 @@ def copy_repair(repair):
     return Repair(dict(repair.rows), dict(repair.cols)) if repair else Repair()
 
 
+# =============================================================================
+# Spare order
+# =============================================================================
+def free_spares(count, valid):
+    """Spare indexes of one kind open to new lines: those above the highest
+    valid spare below count. A free spare below a valid one is never used,
+    because the collar lets the higher index win."""
+    top = max((index for index in valid if index < count), default=-1)
+    return list(range(top + 1, count))
+
+
+def spares_left(desc, repair):
+    """Free row spares and free column spares of a memory under a repair."""
+    repair = repair or Repair()
+    return (free_spares(desc.spare_rows, repair.rows),
+            free_spares(desc.spare_cols, repair.cols))
+
+
 def allocate(desc, repair, rows, cols):
-    """New lines on the lowest free spare indexes, each kind in ascending
-    address order; returns (repair after, lines added by index)."""
+    """New lines on consecutive spares right above the highest valid one,
+    each kind in ascending address order; returns (repair after, lines
+    added by index)."""
     after = copy_repair(repair)
     added = Repair()
-    free_rows = [i for i in range(desc.spare_rows) if i not in after.rows]
-    free_cols = [j for j in range(desc.spare_cols) if j not in after.cols]
+    free_rows, free_cols = spares_left(desc, repair)
+    assert len(rows) <= len(free_rows) and len(cols) <= len(free_cols)
     for index, row in zip(free_rows, sorted(rows)):
         after.rows[index] = added.rows[index] = row
     for index, io in zip(free_cols, sorted(cols)):
@@ -67,9 +87,29 @@ def repair_rounds(desc, program, faults, start=None, rounds=REPAIR_ROUNDS, memor
             return Outcome("PASS" if number == 0 else "REPAIRED", history, repair)
         if number == rounds:
             break
-        step.solution = solve(cells, desc.spare_rows - len(repair.rows),
-                              desc.spare_cols - len(repair.cols))
+        free_rows, free_cols = spares_left(desc, repair)
+        step.solution = solve(cells, len(free_rows), len(free_cols))
         if not step.solution.repairable:
             break
         repair, step.added = allocate(desc, repair, step.solution.rows, step.solution.cols)
     return Outcome("IRREPARABLE", history, repair)
+
+
+# =============================================================================
+# ABORT
+# =============================================================================
+def drop_fresh(word):
+    """The word with every spare whose fresh flag is set cleared."""
+    result = word.copy()
+    result.spares = [Spare() if spare.fresh else spare for spare in word.spares]
+    return result
+
+
+def aborted_file(words, written, passed=()):
+    """Repair register file after an ABORT ends a REPAIR command. written
+    holds the memories that the command wrote new spares for, also those
+    whose report the ABORT dropped, and passed those that passed a retest.
+    A memory written and not passed loses its fresh spares, and every other
+    word keeps its spares and fresh flags."""
+    return {cid: drop_fresh(word) if cid in written and cid not in passed else word.copy()
+            for cid, word in words.items()}
