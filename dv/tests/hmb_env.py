@@ -27,7 +27,7 @@ from hmb_model.diag import LANE_TO_PORT  # noqa: E402
 from hmb_model.fuse import (RepairWord, chain_image, image_repair,  # noqa: E402
                             records_of)
 from hmb_model.ra import check_cover, solve  # noqa: E402
-from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds  # noqa: E402
+from hmb_model.rounds import REPAIR_ROUNDS, repair_rounds, spares_left  # noqa: E402
 
 # =============================================================================
 # Specification constants
@@ -129,9 +129,8 @@ def expected_result(desc, program, faults, repair=None):
     memory = FaultyMemory(desc, faults)
     fails = memory.run(program, repair)
     cells = failing_cells(fails)
-    rows_left = desc.spare_rows - len(repair.rows if repair else {})
-    cols_left = desc.spare_cols - len(repair.cols if repair else {})
-    return fails, cells, solve(cells, rows_left, cols_left)
+    free_rows, free_cols = spares_left(desc, repair)
+    return fails, cells, solve(cells, len(free_rows), len(free_cols))
 
 
 # =============================================================================

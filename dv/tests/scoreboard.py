@@ -13,7 +13,7 @@ from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells
 from hmb_model.microcode import (ALGORITHMS, BG_CHECKER, BG_COL_STRIPE,
                                  BG_ROW_STRIPE, BG_SOLID, Element, load_program)
 from hmb_model.ra import solve
-from hmb_model.rounds import REPAIR_ROUNDS
+from hmb_model.rounds import REPAIR_ROUNDS, spares_left
 from hmb_model.workload import fault_map
 
 BACKGROUNDS = (BG_SOLID, BG_CHECKER, BG_ROW_STRIPE, BG_COL_STRIPE)
@@ -254,7 +254,8 @@ def minimal_solutions(cells, rows_left, cols_left):
 
 
 def placements(free, lines):
-    """Spare indexes for new lines: the lowest free indexes in every order."""
+    """Spare indexes for new lines: the first free indexes, which lie right
+    above the highest valid spare, in every order."""
     slots = free[:len(lines)]
     if len(slots) < len(lines):
         return []
@@ -272,8 +273,9 @@ class Leaf:
 
 class RepairOutcomes:
     """Every end of a REPAIR command on one memory that the specification
-    allows: each minimal repair of each round on the lowest free spare
-    indexes in any order, up to REPAIR_ROUNDS rounds."""
+    allows: each minimal repair of each round on the spares right above the
+    highest valid one of each kind in any order, up to REPAIR_ROUNDS
+    rounds."""
 
     def __init__(self, desc, program, faults, start):
         self.desc = desc
@@ -309,8 +311,7 @@ class RepairOutcomes:
             self.leaves.append(Leaf("IRREPARABLE", word, repairs))
             return
         cells = failing_cells(fails)
-        free_rows = [i for i in range(desc.spare_rows) if i not in repair.rows]
-        free_cols = [j for j in range(desc.spare_cols) if j not in repair.cols]
+        free_rows, free_cols = spares_left(desc, repair)
         options = minimal_solutions(cells, len(free_rows), len(free_cols))
         if options is None:
             self.leaves.append(Leaf("IRREPARABLE", word, repairs))
@@ -349,8 +350,8 @@ class RepairOutcomes:
         start = self.start.repair(self.desc)
 
         # Two new spares can name one line, when a retest fails on the
-        # spare row itself. Both the design and the model fill the lowest
-        # free index first, so the spares of one address pair up in
+        # spare row itself. New spares of one kind fill ascending indexes
+        # round by round, so the spares of one address pair up in
         # ascending order.
         def pairing(kind, first):
             held = {}

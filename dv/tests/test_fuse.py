@@ -17,6 +17,7 @@ from hmb_env import (ERR_CMD, ERR_FUSE, FAIL, ID_VALUE, IRREPARABLE, OPC, PASS,
                      REG, REPAIRED, ST_BUSY, STATUS_NAME, check_cover,
                      expected_result, fault, final_checks, powered, program_of)
 from hmb_model import fuse as fuse_model
+from hmb_model.rounds import spares_left
 
 WATCHDOG_US = 2000
 IRQ_DONE = 1
@@ -57,7 +58,8 @@ def model_fused_status(desc, program, faults, repair, command):
 
 def new_spare_errors(desc, before, after, cells, solution, cid):
     """A REPAIR kept the fused spares, added a minimal cover of the new cells
-    at the lowest free indexes of each kind, and left nothing fresh."""
+    right above the highest valid spare of each kind, and left nothing
+    fresh."""
     errors = []
     added = []
     for slot, (old, new) in enumerate(zip(before.spares, after.spares)):
@@ -75,11 +77,11 @@ def new_spare_errors(desc, before, after, cells, solution, cid):
     if solution.repairable and len(added) != solution.spares:
         errors.append("collar %d: %d new spares, model minimum %d" % (
             cid, len(added), solution.spares))
-    for base in (0, 4):
-        free = [s for s in range(base, base + 4) if not before.spares[s].valid]
+    free_rows, free_cols = spares_left(desc, before.repair(desc))
+    for base, free in ((0, free_rows), (4, [4 + j for j in free_cols])):
         mine = [s for s in added if base <= s < base + 4]
         if mine != free[:len(mine)]:
-            errors.append("collar %d new spares %r, lowest free %r" % (cid, mine, free))
+            errors.append("collar %d new spares %r, free from %r" % (cid, mine, free))
     return errors
 
 

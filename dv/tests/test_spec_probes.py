@@ -103,14 +103,15 @@ SKIP_BUDGET = 20
 IRREPARABLE_COLLAR = 2
 IRREPARABLE_CELLS = [(1, 1), (4, 6), (7, 11), (10, 17), (13, 25)]
 
-# Row spare 1 and column spare 0 are valid before the command. One row of
-# five failing IOs (more than the three spare IOs left) and one IO failing
-# on three rows (more than the two spare rows left) take the free spares of
-# lowest index, row spare 0 and column spare 1.
+# Row spare 1 and column spare 0 are valid before the command, which leaves
+# row spares 2 and 3 and column spares 1 to 3. One row of five failing IOs
+# (more than the three spare IOs left) and one IO failing on three rows
+# (more than the two spare rows left) take the spares right above the valid
+# ones, row spare 2 and column spare 1, and row spare 0 stays free.
 HOLE_COLLAR = 0
 HOLE_START = {1: 15, 4: 7}
 HOLE_CELLS = [(3, io) for io in range(5)] + [(row, 2) for row in (5, 6, 8)]
-HOLE_NEW = {0: 3, 5: 2}
+HOLE_NEW = {2: 3, 5: 2}
 
 # Collar 2 has two spare rows and two spare IOs. Its word also holds valid
 # spares in slots beyond them (row spares 2 and 3, column spares 2 and 3),
@@ -777,12 +778,12 @@ async def repair_from(env, cases, program):
 
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def repair_from_a_start_word(dut):
-    """REPAIR from words that already hold spares. New lines take the free
-    spares of lowest index around valid ones (interface 10.3), and the
-    spares left are the memory's own spares minus its valid ones, so valid
-    fields beyond the descriptor's spare counts leave every spare of the
-    memory free (10.1, 11.2). Status, word, marches and collar images
-    against the model."""
+    """REPAIR from words that already hold spares. The spares left of a kind
+    are those above the highest valid one, and new lines take them from
+    the lowest up, so a free spare below a valid one stays free (interface
+    10.1, 10.3). Valid fields beyond the descriptor's spare counts leave
+    every spare of the memory free (10.1, 11.2). Status, word, marches and
+    collar images against the model."""
     env = await powered(dut)
     program = program_of("march_c")
 
@@ -799,6 +800,9 @@ async def repair_from_a_start_word(dut):
         if not spare.valid or spare.addr != addr or spare.fresh:
             failures.append("collar %d spare %d: %s, expected %d" % (
                 HOLE_COLLAR, slot, scoreboard.word_text(hole), addr))
+    if hole.spares[0].valid:
+        failures.append("collar %d: row spare 0 below the valid row spare 1 used: %s" % (
+            HOLE_COLLAR, scoreboard.word_text(hole)))
     assert not failures, "\n".join(failures[:30])
     await final_checks(env)
     hmb_env.export_coverage("repair_from_a_start_word")

@@ -22,6 +22,7 @@ sys.path.insert(0, str(HERE))
 from hmb_model import Descriptor, expand, load_program  # noqa: E402
 from hmb_model.memory import FaultyMemory  # noqa: E402
 from hmb_model.ra import check_cover, normalized_repair_rate, repair_rate, solve  # noqa: E402
+from hmb_model.rounds import free_spares  # noqa: E402
 from hmb_model.workload import fault_maps  # noqa: E402
 
 # =============================================================================
@@ -131,8 +132,8 @@ class Job:
         self.end = end
         self.mode = mode
         self.preload = preload
-        self.free_rows = [i for i in range(desc.spare_rows) if not rows[i]["valid"]]
-        self.free_cols = [j for j in range(desc.spare_cols) if not cols[j]["valid"]]
+        self.free_rows = free_spares(desc.spare_rows, [i for i in range(4) if rows[i]["valid"]])
+        self.free_cols = free_spares(desc.spare_cols, [j for j in range(4) if cols[j]["valid"]])
         self.rows_avail = len(self.free_rows) if rows_avail is None else rows_avail
         self.cols_avail = len(self.free_cols) if cols_avail is None else cols_avail
         self.stop_on_halt = stop_on_halt
@@ -462,10 +463,10 @@ class RaBench:
                               if cell[0] not in rows and cell[1] not in cols)
                 problems.append("cells left uncovered %s by rows %s, IOs %s" % (left, rows, cols))
             if added_rows != job.free_rows[:len(added_rows)]:
-                problems.append("row spares at %s, lowest free %s" % (added_rows, job.free_rows))
+                problems.append("row spares at %s, free from %s" % (added_rows, job.free_rows))
             if added_cols != job.free_cols[:len(added_cols)]:
-                problems.append("column spares at %s, lowest free %s" % (added_cols, job.free_cols))
-            # must-repair lines take the lowest free indexes of their kind
+                problems.append("column spares at %s, free from %s" % (added_cols, job.free_cols))
+            # must-repair lines take the first free indexes of their kind
             for index, addr in zip(job.free_rows, job.must_rows):
                 if not new_rows[index]["valid"] or new_rows[index]["addr"] != addr:
                     problems.append("must-repair row %d not in row spare %d" % (addr, index))
