@@ -13,7 +13,7 @@ from hmb_model.memory import Fault, FaultyMemory, Repair, failing_cells
 from hmb_model.microcode import (ALGORITHMS, BG_CHECKER, BG_COL_STRIPE,
                                  BG_ROW_STRIPE, BG_SOLID, Element, load_program)
 from hmb_model.ra import solve
-from hmb_model.rounds import REPAIR_ROUNDS, spares_left
+from hmb_model.rounds import REPAIR_ROUNDS, drop_fresh, spares_left
 from hmb_model.workload import fault_map
 
 BACKGROUNDS = (BG_SOLID, BG_CHECKER, BG_ROW_STRIPE, BG_COL_STRIPE)
@@ -532,6 +532,15 @@ def word_with(start, repair):
         if not start.spares[4 + slot].valid:
             word.spares[4 + slot] = Spare(valid=True, fresh=True, addr=addr)
     return word
+
+
+def aborted_words(start, retested):
+    """File words that a REPAIR memory may hold when ABORT sets it
+    NOT_TESTED. A memory that the command wrote new spares for loses every
+    fresh spare, and one without a write keeps its start word. A retest
+    shows that spares were written, and the write is not seen otherwise."""
+    dropped = drop_fresh(start)
+    return [dropped] if retested else [start, dropped]
 
 
 def aborted_repair_errors(env, cid, model, chunks, plan, loads, label):

@@ -632,9 +632,13 @@ async def march_step(bench, opcode):
         model = models[cid]
         status_name = STATUS_NAME[got] if got < 7 else str(got)
         if aborted and got == NOT_TESTED:
-            if word != bench.rrf[cid]:
-                errors.append("%s: collar %d NOT_TESTED after ABORT with word %s, before %s" % (
-                    label, cid, scoreboard.word_text(word), scoreboard.word_text(bench.rrf[cid])))
+            allowed = scoreboard.aborted_words(bench.rrf[cid], len(chunks) > 1)
+            if word not in allowed:
+                errors.append("%s: collar %d NOT_TESTED after ABORT with word %s, model %s" % (
+                    label, cid, scoreboard.word_text(word),
+                    " or ".join(scoreboard.word_text(item) for item in allowed)))
+            else:
+                bench.rrf[cid] = word
             # the dropped spares' indexes come from the chain loads
             errors += scoreboard.aborted_repair_errors(env, cid, model, chunks, plan,
                                                        env.loads_since(load_mark), label)
