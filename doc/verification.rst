@@ -1664,6 +1664,17 @@ test-model`` runs it. Its tests are grouped below.
      - PASS and a one-round repair, a must-repair row whose first spare
        rows are faulty up to the round limit and beyond it, and rounds that
        start from valid spares in the word.
+   * - Spare order
+     - The spares left of a kind lie above the highest valid one and below
+       the descriptor's count. New lines fill them from the lowest up, a
+       row spare below a valid one stays free, lines that do not fit leave
+       the memory irreparable with nothing written, and a faulty spare row
+       3 above free row spares is repaired with column spare 0.
+   * - ABORT in REPAIR
+     - The file after an ABORT, by hand. A memory that the command wrote
+       spares for and that was not retested loses exactly its fresh
+       spares, while a memory not written and one that passed its retest
+       keep their words and fresh flags.
    * - Workload
      - Repair rate and normalized repair rate, the Polya-Eggenberger
        distribution's sum, mean and zero term, and 300 fault maps that are
@@ -1848,6 +1859,24 @@ Their cases are listed below.
      - ABORT completing in each cycle around a memory's report, with every
        result counter equal to the number of memories in its status (4.2,
        5.5).
+   * - ``abort_keeps_unrepaired_word``
+     - REPAIR of collar 2 from a word with two fresh spares, ended by ABORT
+       in t0 + 200, before the march reads its stuck cell. The memory is
+       NOT_TESTED, its word and fresh flags read back as written, the chains
+       hold them, and a TEST shows spare row 0 and spare IO 0 in use at the
+       SRAM port (5.5, 9.2, 9.3).
+   * - ``abort_after_repair_write``
+     - The same REPAIR beside collar 6, which has fresh spares and is still
+       testing, ended by ABORT once collar 2 reads REPAIRED and in every
+       cycle from collar 2's last OP to its report. Collar 2 keeps its word
+       or loses every fresh spare and never keeps a new spare, collar 6 and
+       a collar not enabled keep their spares and fresh flags, and the
+       chains hold the file (5.5).
+   * - ``faulty_spare_above_free``
+     - REPAIR of collar 0 whose only valid spare is row spare 3 while spare
+       row 3 has IO 0 stuck. The cell takes column spare 0, no row spare
+       below spare 3 is written, the memory is REPAIRED and a following
+       TEST passes (9.2, 10.1, 10.3).
 
 5. Invariants
 =============

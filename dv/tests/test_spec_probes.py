@@ -16,13 +16,14 @@ import known_issues
 import scoreboard
 import test_fuse
 from diag_env import FLOG
-from hmb_env import (ERR_CMD, ERR_WEIGHT, FAIL, ID_VALUE, IRREPARABLE, NOT_TESTED, OPC, PASS,
-                     REG, SKIPPED, ST_BUSY, ST_REPAIR_DONE, ST_RRF_READY, STATUS_NAME,
-                     compare_ops, expand, expected_result, fault, final_checks, powered,
-                     program_of)
+from hmb_env import (ERR_CMD, ERR_LOAD, ERR_WEIGHT, FAIL, ID_VALUE, IRREPARABLE, NOT_TESTED,
+                     OPC, PASS, REG, REPAIRED, SKIPPED, ST_BUSY, ST_LOAD_ERROR, ST_REPAIR_DONE,
+                     ST_RRF_READY, STATUS_NAME, TESTING, FaultyMemory, compare_ops, expand,
+                     expected_result, fault, final_checks, powered, program_of)
 from hmb_model import fuse as fuse_model
 from hmb_model import parse
 from hmb_model.fuse import RepairWord, empty_file
+from hmb_model.rounds import aborted_file
 from test_status_timing import Pins, busy_fall, settled, write_done_at, write_now
 
 WATCHDOG_US = 1000
@@ -134,6 +135,37 @@ RRF_GAPS = (10, 7, 5, 4, 3)
 
 # start overhead limit of a first-batch memory, interface 6.5
 OVERHEAD_LIMIT = 16
+
+# Collar 2 holds row spare 0 on row 5 and column spare 0 on IO 26, both
+# fresh (RRF_DATA 0x00008005, 0, 0x0000801A, 0 and RRF_FLAGS 0x11). Its
+# stuck-at-0 cell on row 12, IO 3 first fails in element 2 of March C, so an
+# ABORT completing in t0 + 200 cuts the march before any failing read.
+KEEP_COLLAR = 2
+KEEP_FIELDS = [0x8005, 0, 0, 0, 0x801A, 0, 0, 0]
+KEEP_FLAGS = 0x11
+KEEP_CELL = (12, 3)
+KEEP_ABORT = 200
+
+# Collar 6, the 1K-word memory, runs beside collar 2 with no fault and is
+# still testing when collar 2 reports. It holds a fused row spare and two
+# fresh spares. Collar 12 is not enabled and holds a fresh row spare.
+RUNNING_COLLAR = LONG_COLLAR
+RUNNING_FIELDS = [0xC009, 0x8021, 0, 0, 0, 0, 0x8011, 0]
+RUNNING_FLAGS = 0x42
+IDLE_COLLAR = 12
+IDLE_FIELDS = [0x8003, 0, 0, 0, 0, 0, 0, 0]
+IDLE_FLAGS = 0x01
+
+# cycles polled for collar 2's report, and the most ABORT cycles swept
+REPORT_WAIT = 4000
+SWEEP_MOST = 160
+
+# Collar 0 holds row spare 3, fused on row 4 (RRF_DATA[1] 0xC0040000), and
+# spare row 3 has IO 0 stuck. The cell takes column spare 0 on IO 0.
+ABOVE_COLLAR = 0
+ABOVE_FIELDS = [0, 0, 0, 0xC004, 0, 0, 0, 0]
+ABOVE_SPARE_WORD = 3
+ABOVE_REPAIRED = [0, 0, 0, 0xC004, 0x8000, 0, 0, 0]
 
 
 def chained_program():
@@ -967,6 +999,303 @@ async def fuse_prog_beyond_spare_counts(dut):
 
 
 # =============================================================================
+# 11 ABORT in REPAIR and the words it keeps
+# =============================================================================
+def keep_faults(desc):
+    return cell_faults(desc, [KEEP_CELL])
+
+
+def abort_start(descs, collars):
+    """File words before the command, each collar from its own table."""
+    table = {KEEP_COLLAR: (KEEP_FIELDS, KEEP_FLAGS),
+             RUNNING_COLLAR: (RUNNING_FIELDS, RUNNING_FLAGS),
+             IDLE_COLLAR: (IDLE_FIELDS, IDLE_FLAGS)}
+    words = empty_file(descs)
+    for cid in collars:
+        words[cid] = RepairWord.from_registers(*table[cid])
+    return words
+
+
+def first_fail_index(desc, program, faults, repair):
+    """Index in the plan of the first read that the model fails."""
+    plan = expand(program, desc)
+    fails = FaultyMemory(desc, faults).run(program, repair, ops=plan)
+    index = {op.cycle: number for number, op in enumerate(plan)}
+    return index[fails[0].cycle] if fails else len(plan)
+
+
+async def write_words(env, words, collars):
+    """The start words of collars through RRF_CMD, each accepted, then LOAD."""
+    await env.write(REG["ERROR"], 0x1F)
+    for cid in collars:
+        await env.rrf_write(cid, words[cid].fields, words[cid].flags)
+    error = await env.read(REG["ERROR"])
+    assert not error, "a start word was refused, ERROR %#x" % error
+    await env.run("LOAD", [])
+
+
+def words_text(words, collars):
+    return ", ".join("collar %d %s flags %#x" % (cid, scoreboard.word_text(words[cid]),
+                                                 words[cid].flags) for cid in collars)
+
+
+async def aborted_repair(env, pins, start, collars, enabled, gap=None):
+    """REPAIR of enabled from the start words, ended by ABORT. With gap the
+    ABORT write completes in t0 + gap, otherwise right after a MEM_STATUS
+    read shows collar 2 reported. Returns (t0, ABORT cycle, statuses of
+    collar 2 and collar 6 read before a polled ABORT)."""
+    await write_words(env, start, collars)
+    await env.enable(enabled)
+    await ClockCycles(env.dut.clk, 12)
+    env.clear_ops()
+    env.monitor_on = True
+    t0, error = await write_now(env, REG["CMD"], OPC["REPAIR"])
+    assert not error, "REPAIR write got PSLVERR"
+    seen = None
+    if gap is None:
+        while True:
+            state = await env.mem_status(KEEP_COLLAR)
+            if state not in (NOT_TESTED, TESTING) or env.cycle - t0 > REPORT_WAIT:
+                break
+        seen = (state, await env.mem_status(RUNNING_COLLAR))
+        abort, error = await write_now(env, REG["CMD"], OPC["ABORT"])
+    else:
+        abort = t0 + gap
+        error = await write_done_at(env, REG["CMD"], OPC["ABORT"], abort)
+    assert not error, "ABORT write got PSLVERR"
+    end = await busy_fall(env, pins, abort)
+    await settled(env, end + 4)
+    env.monitor_on = False
+    return t0, abort, seen
+
+
+async def abort_file_errors(env, start, collars, label, written):
+    """Statuses, the words of collars and every collar image after an ABORT
+    in REPAIR, against aborted_file. written holds the memories that the
+    command wrote spares for, or is None when collar 2 may go either way.
+    Returns (failures, whether collar 2 lost its fresh spares)."""
+    failures = []
+    states = await env.all_status()
+    if any(state != NOT_TESTED for state in states):
+        failures.append("%s: statuses %s, every memory NOT_TESTED expected" % (
+            label, [status_text(state) for state in states]))
+    words = dict(start)
+    for cid in collars:
+        _, fields, flags = await env.rrf_read(cid)
+        words[cid] = RepairWord.from_registers(fields, flags)
+    options = [set(), {KEEP_COLLAR}] if written is None else [written]
+    models = [aborted_file(start, item) for item in options]
+    found = [(item, model) for item, model in zip(options, models)
+             if all(words[cid] == model[cid] for cid in collars)]
+    if not found:
+        failures.append("%s: %s, model %s" % (label, words_text(words, collars), " or ".join(
+            words_text(model, collars) for model in models)))
+        return failures, None
+    written, model = found[0]
+    failures += await hmb_env.image_errors(env, model, "%s: " % label, words=model)
+    status = await env.status()
+    error = await env.read(REG["ERROR"])
+    if status & (ST_BUSY | ST_LOAD_ERROR) or not status & ST_REPAIR_DONE or \
+            error & (ERR_CMD | ERR_LOAD):
+        failures.append("%s: STATUS %#x ERROR %#x after the command" % (label, status, error))
+    return failures, KEEP_COLLAR in written
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_keeps_unrepaired_word(dut):
+    """REPAIR of collar 2 from a word with two fresh spares, ended by an
+    ABORT completing in t0 + 200, before the march reads its stuck cell. The
+    command wrote no spare for the memory, so it is NOT_TESTED and keeps its
+    spares and fresh flags, and the chains still hold them (interface 5.5).
+    A TEST then shows spare row 0 on row 5 and spare IO 0 on IO 26 at the
+    SRAM port (9.2, 9.3)."""
+    env = await powered(dut)
+    pins = Pins(env)
+    failures = []
+    program = program_of("march_c")
+    desc = env.descs[KEEP_COLLAR]
+    faults = keep_faults(desc)
+    start = abort_start(env.descs, [KEEP_COLLAR])
+    repair = start[KEEP_COLLAR].repair(desc)
+    plan = expand(program, desc)
+    await env.clear_faults()
+    await env.load_faults(KEEP_COLLAR, faults)
+    await env.load_program(program)
+    t0, abort, _ = await aborted_repair(env, pins, start, [KEEP_COLLAR], [KEEP_COLLAR],
+                                        KEEP_ABORT)
+
+    # the ABORT cut the march before its first failing read
+    seen = env.ops[KEEP_COLLAR]
+    first = first_fail_index(desc, program, faults, repair)
+    if not seen or len(seen) > first:
+        failures.append("collar %d issued %d OPs before the ABORT, the first failing read "
+                        "is OP %d" % (KEEP_COLLAR, len(seen), first))
+    failures += scoreboard.prefix_errors(KEEP_COLLAR, desc, plan, seen, env.dw, repair,
+                                         "REPAIR march")[:3]
+    errors, _ = await abort_file_errors(env, start, [KEEP_COLLAR],
+                                        "ABORT in t0 + %d" % (abort - t0), set())
+    failures += errors
+    env.log.info("ABORT in t0 + %d after %d OPs of collar %d", abort - t0, len(seen),
+                 KEEP_COLLAR)
+
+    # both spares at the SRAM port
+    env.clear_ops()
+    env.monitor_on = True
+    await env.run("TEST", [KEEP_COLLAR])
+    env.monitor_on = False
+    fails, _, _ = expected_result(desc, program, faults, repair)
+    want = FAIL if fails else PASS
+    got = await env.mem_status(KEEP_COLLAR)
+    if got != want:
+        failures.append("TEST after the ABORT: collar %d %s, model %s" % (
+            KEEP_COLLAR, status_text(got), STATUS_NAME[want]))
+    failures += ["TEST after the ABORT: %s" % line for line in compare_ops(
+        KEEP_COLLAR, desc, plan, env.ops[KEEP_COLLAR], env.dw, repair)[:3]]
+    assert not failures, "\n".join(failures[:30])
+    await env.clear_faults()
+    await final_checks(env)
+    hmb_env.export_coverage("abort_keeps_unrepaired_word")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US * 4, timeout_unit="us")
+async def abort_after_repair_write(dut):
+    """REPAIR of collar 2 as above beside collar 6, which has no fault and
+    fresh spares and is still testing when collar 2 reports. An ABORT right
+    after collar 2 reads REPAIRED takes every fresh spare of collar 2, the
+    new one and those from before, and sets it NOT_TESTED. ABORTs completing
+    in every cycle from collar 2's last OP to its report leave collar 2
+    either its start word (nothing written) or that word without its fresh
+    spares (a repair written, also when the ABORT dropped the report), never
+    a new spare. Collar 6 and collar 12, which is not enabled, keep their
+    spares and fresh flags, and the chains hold the file (interface 5.5)."""
+    env = await powered(dut)
+    pins = Pins(env)
+    failures = []
+    program = program_of("march_c")
+    desc = env.descs[KEEP_COLLAR]
+    collars = [KEEP_COLLAR, RUNNING_COLLAR, IDLE_COLLAR]
+    enabled = [KEEP_COLLAR, RUNNING_COLLAR]
+    start = abort_start(env.descs, collars)
+    faults = keep_faults(desc)
+    repair = start[KEEP_COLLAR].repair(desc)
+    plan = expand(program, desc)
+    running = len(expand(program, env.descs[RUNNING_COLLAR]))
+    await env.clear_faults()
+    await env.load_faults(KEEP_COLLAR, faults)
+    await env.load_program(program)
+
+    # ABORT after the report
+    t0, abort, seen = await aborted_repair(env, pins, start, collars, enabled)
+    label = "ABORT in t0 + %d after collar %d read %s" % (abort - t0, KEEP_COLLAR,
+                                                          status_text(seen[0]))
+    if seen != (REPAIRED, TESTING):
+        failures.append("%s: collars %d and %d were %s and %s before the ABORT" % (
+            label, KEEP_COLLAR, RUNNING_COLLAR, status_text(seen[0]), status_text(seen[1])))
+    ops = env.ops[KEEP_COLLAR]
+    failures += ["%s: %s" % (label, line) for line in compare_ops(
+        KEEP_COLLAR, desc, plan, ops, env.dw, repair)[:3]]
+    errors, _ = await abort_file_errors(env, start, collars, label, {KEEP_COLLAR})
+    failures += errors
+    assert ops, "collar %d issued no OP" % KEEP_COLLAR
+    last = ops[-1].cycle - t0
+    report = abort - t0
+    env.log.info("collar %d: last OP in t0 + %d, REPAIRED read by t0 + %d", KEEP_COLLAR,
+                 last, report)
+
+    # ABORT in every cycle from the last OP to the report
+    gaps = range(last - 8, min(report + 4, last + SWEEP_MOST))
+    outcomes = {}
+    for gap in gaps:
+        t0, abort, _ = await aborted_repair(env, pins, start, collars, enabled, gap)
+        label = "ABORT in t0 + %d" % gap
+        if len(env.ops[RUNNING_COLLAR]) >= running:
+            failures.append("%s: collar %d ran its whole march" % (label, RUNNING_COLLAR))
+        failures += scoreboard.prefix_errors(KEEP_COLLAR, desc, plan, env.ops[KEEP_COLLAR],
+                                             env.dw, repair, label)[:3]
+        errors, lost = await abort_file_errors(env, start, collars, label, None)
+        failures += errors
+        outcomes[gap] = lost
+    kept = [gap for gap, lost in outcomes.items() if lost is False]
+    dropped = [gap for gap, lost in outcomes.items() if lost]
+    env.log.info("ABORT in t0 + %d to %d: collar %d kept its word for %s, lost its fresh "
+                 "spares for %s", gaps[0], gaps[-1], KEEP_COLLAR, kept, dropped)
+    assert not failures, "\n".join(failures[:30])
+    await env.clear_faults()
+    await final_checks(env)
+    hmb_env.export_coverage("abort_after_repair_write")
+
+
+# =============================================================================
+# 12 A faulty spare row above free ones
+# =============================================================================
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def faulty_spare_above_free(dut):
+    """REPAIR of collar 0 whose word holds only row spare 3, fused on row 4,
+    while IO 0 of spare row 3 is stuck. No row spare is left above spare 3,
+    so the cell takes column spare 0 and the memory is REPAIRED in one round
+    with no spare below spare 3 written (interface 9.2, 10.1, 10.3). A TEST
+    with the new word then passes."""
+    env = await powered(dut)
+    failures = []
+    program = program_of("mats_plus")
+    desc = env.descs[ABOVE_COLLAR]
+    start = empty_file(env.descs)
+    start[ABOVE_COLLAR] = RepairWord.from_registers(ABOVE_FIELDS)
+    faults = [fault("SA1", ABOVE_SPARE_WORD, 0, space="SPARE_ROW")]
+    model = scoreboard.RepairOutcomes(desc, program, faults, start[ABOVE_COLLAR])
+    await env.clear_faults()
+    await env.load_faults(ABOVE_COLLAR, faults)
+    await write_words(env, start, [ABOVE_COLLAR])
+    await env.load_program(program)
+    env.clear_ops()
+    env.monitor_on = True
+    await env.run("REPAIR", [ABOVE_COLLAR])
+    env.monitor_on = False
+
+    got = await env.mem_status(ABOVE_COLLAR)
+    _, fields, flags = await env.rrf_read(ABOVE_COLLAR)
+    word = RepairWord.from_registers(fields, flags)
+    leaves = model.matching(STATUS_NAME[got], word) if got < len(STATUS_NAME) else []
+    if not leaves:
+        failures.append("collar %d %s with word %s flags %#x, model ends %s" % (
+            ABOVE_COLLAR, status_text(got), scoreboard.word_text(word), flags,
+            sorted("%s %s" % (leaf.status, scoreboard.word_text(leaf.word))
+                   for leaf in model.leaves)[:4]))
+    below = [slot for slot in range(3) if fields[slot]]
+    if below:
+        failures.append("collar %d: row spares %s below spare 3 written, RRF_DATA %s" % (
+            ABOVE_COLLAR, below, ["%#010x" % (fields[2 * i] | fields[2 * i + 1] << 16)
+                                  for i in range(4)]))
+    plan = expand(program, desc)
+    chunks = scoreboard.split_marches(env.ops[ABOVE_COLLAR], len(plan))
+    if leaves:
+        failures += scoreboard.march_errors(env, ABOVE_COLLAR, chunks,
+                                            model.repairs_for(leaves[0], word), plan, False,
+                                            "collar %d" % ABOVE_COLLAR)[:3]
+    start[ABOVE_COLLAR] = word
+    failures += await hmb_env.image_errors(env, start, "after REPAIR: ", words=start)
+
+    # a TEST with the new word passes
+    repair = word.repair(desc)
+    env.clear_ops()
+    env.monitor_on = True
+    await env.run("TEST", [ABOVE_COLLAR])
+    env.monitor_on = False
+    fails, _, _ = expected_result(desc, program, faults, repair)
+    got = await env.mem_status(ABOVE_COLLAR)
+    if got != PASS or fails:
+        failures.append("TEST after the REPAIR: collar %d %s, PASS expected, the model %s "
+                        "with this word" % (ABOVE_COLLAR, status_text(got),
+                                            "fails" if fails else "passes"))
+    failures += ["TEST after the REPAIR: %s" % line for line in compare_ops(
+        ABOVE_COLLAR, desc, plan, env.ops[ABOVE_COLLAR], env.dw, repair)[:3]]
+    assert not failures, "\n".join(failures[:30])
+    await env.clear_faults()
+    await final_checks(env)
+    hmb_env.export_coverage("faulty_spare_above_free")
+
+
+# =============================================================================
 # Runner
 # =============================================================================
 TESTS = [
@@ -981,6 +1310,9 @@ TESTS = [
     "rrf_write_right_before_repair",
     "rrf_write_before_empty_run",
     "fuse_prog_beyond_spare_counts",
+    "abort_keeps_unrepaired_word",
+    "abort_after_repair_write",
+    "faulty_spare_above_free",
 ]
 
 SOURCES = hmb_env.TOP_SOURCES
@@ -1070,3 +1402,27 @@ def test_spec_probes_stimulus():
     assert model.statuses() == {"REPAIRED"}
     assert all(leaf.word.repair(desc).rows == {0: 3} and not leaf.word.repair(desc).cols
                for leaf in model.leaves)
+
+    desc = descs[KEEP_COLLAR]
+    start = abort_start(descs, [KEEP_COLLAR, RUNNING_COLLAR, IDLE_COLLAR])
+    assert start[KEEP_COLLAR].fields == KEEP_FIELDS and start[KEEP_COLLAR].flags == 0x11
+    repair = start[KEEP_COLLAR].repair(desc)
+    assert repair == hmb_env.Repair(rows={0: 5}, cols={0: 26})
+    first = first_fail_index(desc, program, keep_faults(desc), repair)
+    assert KEEP_ABORT + OVERHEAD_LIMIT < first < len(expand(program, desc))
+    model = scoreboard.RepairOutcomes(desc, program, keep_faults(desc), start[KEEP_COLLAR])
+    assert model.statuses() == {"REPAIRED"}
+    assert all(len(leaf.repairs) == 2 and sum(spare.valid for spare in leaf.word.spares) == 3
+               for leaf in model.leaves)
+    assert len(expand(program, descs[RUNNING_COLLAR])) > 2 * len(expand(program, desc)) + 1024
+    assert all(word.flags and word.repair(descs[cid]) for cid, word in start.items()
+               if cid in (KEEP_COLLAR, RUNNING_COLLAR, IDLE_COLLAR))
+
+    desc = descs[ABOVE_COLLAR]
+    program = program_of("mats_plus")
+    model = scoreboard.RepairOutcomes(desc, program, [fault("SA1", ABOVE_SPARE_WORD, 0,
+                                                            space="SPARE_ROW")],
+                                      RepairWord.from_registers(ABOVE_FIELDS))
+    assert model.statuses() == {"REPAIRED"}
+    assert all(leaf.word.fields == ABOVE_REPAIRED and not leaf.word.flags and
+               len(leaf.repairs) == 2 for leaf in model.leaves)
