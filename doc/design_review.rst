@@ -272,5 +272,5 @@ The findings are listed in the table below.
    * - R-49
      - An ABORT in a REPAIR command made the fresh-flag walk drop the fresh spares of every memory still testing, also of a memory that the command never repaired. Collar 2 of the test build, holding row spare 0 on row 5 and spare IO 0 on IO 26 with both fresh flags set from an RRF_CMD write, read an empty word after an ABORT during its first March C pass, and the chain reload took both spares out of the collar.
      - High
-     - The walk after an ABORT drops the fresh spares only of memories that the command repaired and whose retest has not ended. A report with status REPAIRED that the ABORT drops still marks its memory, because RA2 writes the new spares before it reports. Every other word keeps its spares and fresh flags (interface specification 5.5). The checker ``a_walk_drop_repaired`` asserts that the walk drops no memory without a REPAIRED report in the command, and ``a_walk_drop_aborted`` that it drops every memory whose REPAIRED report the ABORT dropped.
-     - ``test_spec_probes[abort_keeps_unrepaired_word]`` and the checkers ``a_walk_drop_repaired`` and ``a_walk_drop_aborted``.
+     - RA2 writes no new spares for a memory once the ABORT is taken. The scheduler raises ``report.abort`` from the cycle after the ABORT, and the RA2 write-back then reports a job that reaches its placement or still waits for its write grant as NOT_TESTED and writes nothing. A write granted within the window of interface specification 5.5 completes, and its REPAIRED report, which the ABORT drops, still marks its memory. The walk after an ABORT drops the fresh spares only of memories that the command repaired and whose retest has not ended. Every other word keeps its spares and fresh flags. The checker ``a_abort_no_write`` asserts that RA2 gets no write grant once ``report.abort`` has been high for more than one cycle, ``a_walk_drop_repaired`` that the walk drops no memory without a REPAIRED report in the command, and ``a_walk_drop_aborted`` that it drops every memory whose REPAIRED report the ABORT dropped.
+     - ``test_spec_probes[abort_keeps_unrepaired_word]`` and ``test_spec_probes[abort_after_repair_write]``, and the checkers ``a_abort_no_write``, ``a_walk_drop_repaired`` and ``a_walk_drop_aborted``.
