@@ -717,8 +717,9 @@ The scoreboard checks listed below run after every step.
        repair register file.
    * - REPAIR results
      - The model lists every end that the specification allows: each
-       minimal repair of each round, with new lines on the lowest free spare
-       indexes in any order, and up to three rounds. The status and the file
+       minimal repair of each round, with its new lines in any order on the
+       spares right above the highest valid one of their kind (interface
+       specification 10.3), and up to three rounds. The status and the file
        word (valid, fused and fresh flags, addresses) must be one of these
        ends, and the marches at the port must be that end's marches. A
        REPAIRED memory must pass a model retest with its final word, and a
@@ -1467,8 +1468,9 @@ row-spare-free collars, with the file word before each run. For every run it
 requires one report and one release, no change to a spare that was valid
 before, and the status of the exhaustive search (PASS, REPAIRED or
 IRREPARABLE, PASS or FAIL in TEST mode). A REPAIRED memory must get new
-spares inside the memory that cover every cell with the minimum number, on
-the lowest free indexes, with must-repair lines first. A TEST run must write
+spares inside the memory that cover every cell with the minimum number,
+placed right above the highest valid spare of each kind (interface
+specification 10.3), with must-repair lines first. A TEST run must write
 nothing. ``test_ra_bench[directed]`` runs the first ten cases below and
 ``test_ra_bench[maps]`` the next three, and ``test_ra_nrr`` runs the last
 (``make nrr``).
@@ -1840,9 +1842,10 @@ Their cases are listed below.
      - The ``irq`` pin, write-one-to-clear bits on strobed bytes only, and
        the registers served and refused while BUSY (2, 4.1, 4.2, 15.3).
    * - ``repair_from_a_start_word``
-     - New spares on the lowest free indexes around valid ones, and valid
-       fields beyond the descriptor's spare counts leaving every spare of the
-       memory free (10.1, 10.3), against the model.
+     - New spares right above the highest valid one of each kind, a free
+       row spare below a valid one left unused, and valid fields beyond the
+       descriptor's spare counts leaving every spare of the memory free
+       (10.1, 10.3), against the model.
    * - ``rrf_write_right_before_repair``, ``rrf_write_before_empty_run``
      - An RRF_CMD write 3 to 10 cycles before REPAIR or TEST, with and
        without enabled memories: spares left from the new word and a start
