@@ -118,7 +118,10 @@ cycle. ``gnt`` is a combinational function of the requests, so a requester
 must not derive ``req`` combinationally from its own ``gnt``. To make a
 further access, the requester may present the next request in the cycle after
 ``gnt`` (or keep ``req`` high with new fields), so one port can be granted on
-every cycle.
+every cycle. The one exception is RA2's write-back after an ABORT, which
+withdraws a write that is still waiting (RA2 notes, section 3.6). During a
+command RA2 is granted in the cycle it asks, so the controller never shows
+that case.
 
 For a read granted in cycle ``n``, ``rvalid`` is high for one cycle in cycle
 ``n + 2`` and ``rdata`` holds the word in that cycle only. Reads on one port

@@ -2027,6 +2027,10 @@ The design review cases covered at the top level are listed below.
      - ``rrf_write_before_empty_run``, ``rrf_write_right_before_repair``
    * - R-42
      - ``early_abort_diag``, ``early_abort_diag_resume``
+   * - R-49
+     - ``abort_keeps_unrepaired_word``, ``abort_after_repair_write``
+   * - R-50
+     - ``faulty_spare_above_free``
 
 R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
 there alone. The cases of R-14, R-17 and R-20 run on the sweep build under

@@ -454,15 +454,15 @@ def test_abort_keeps_words_not_written():
 
 def test_abort_drops_fresh_spares_of_written_memories():
     # Collar 2 got row spare 1 on row 12 in this command, beside its two
-    # fresh spares from before. Collar 6 was not written and collar 9 passed
-    # its retest, so both keep their words. Collar 12 keeps the spares whose
+    # fresh spares from before. Collar 6 was not written and the retest of
+    # collar 9 has ended, so both keep their words. Collar 12 keeps the spares whose
     # fresh flag is clear.
     written = word_of([0x8005, 0x800C, 0, 0, 0x801A, 0, 0, 0], 0x13)
     other = word_of([0xC003, 0x8007, 0, 0, 0, 0, 0, 0x8001], 0x82)
     passed = word_of([0x8002, 0, 0, 0, 0, 0, 0, 0], 0x01)
     mixed = word_of([0xC003, 0x8007, 0, 0, 0x8004, 0, 0, 0], 0x02)
     after = aborted_file({2: written, 6: other, 9: passed, 12: mixed},
-                         written={2, 9, 12}, passed={9})
+                         written={2, 9, 12}, ended={9})
     assert after[2].fields == [0] * 8 and after[2].flags == 0
     assert after[6] == other and after[6].flags == 0x82
     assert after[9] == passed and after[9].flags == 0x01

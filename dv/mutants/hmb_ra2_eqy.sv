@@ -24,6 +24,7 @@ module hmb_ra2_eqy
     output logic                                       report_valid,
     output logic         [ COLLAR_W-1:0]               report_mem,
     output mem_status_e                                report_status,
+    input  logic                                       report_abort,
     output logic                                       rrf_req,
     output logic                                       rrf_we,
     output logic         [ COLLAR_W-1:0]               rrf_addr,
@@ -61,6 +62,7 @@ module hmb_ra2_eqy
   assign report_valid  = report.valid;
   assign report_mem    = report.mem;
   assign report_status = report.status;
+  assign report.abort  = report_abort;
   assign rrf_req       = rrf.req;
   assign rrf_we        = rrf.we;
   assign rrf_addr      = rrf.addr;

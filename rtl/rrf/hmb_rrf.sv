@@ -19,7 +19,7 @@ module hmb_rrf
     // clear pass status
     hmb_load_if.rrf status,
 
-    // valid spares of every word
+    // spares used by every word
     output spare_use_t [NUM_COLLARS-1:0] spare_use
 );
 

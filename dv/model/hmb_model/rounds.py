@@ -105,11 +105,12 @@ def drop_fresh(word):
     return result
 
 
-def aborted_file(words, written, passed=()):
+def aborted_file(words, written, ended=()):
     """Repair register file after an ABORT ends a REPAIR command. written
     holds the memories that the command wrote new spares for, also those
-    whose report the ABORT dropped, and passed those that passed a retest.
-    A memory written and not passed loses its fresh spares, and every other
-    word keeps its spares and fresh flags."""
-    return {cid: drop_fresh(word) if cid in written and cid not in passed else word.copy()
+    whose report the ABORT dropped, and ended those whose retest has ended,
+    passed or IRREPARABLE. A memory written whose retest has not ended loses
+    its fresh spares, and every other word keeps its spares and fresh
+    flags."""
+    return {cid: drop_fresh(word) if cid in written and cid not in ended else word.copy()
             for cid, word in words.items()}
