@@ -717,8 +717,9 @@ The scoreboard checks listed below run after every step.
        repair register file.
    * - REPAIR results
      - The model lists every end that the specification allows: each
-       minimal repair of each round, with new lines on the lowest free spare
-       indexes in any order, and up to three rounds. The status and the file
+       minimal repair of each round, with its new lines in any order on the
+       spares right above the highest valid one of their kind (interface
+       specification 10.3), and up to three rounds. The status and the file
        word (valid, fused and fresh flags, addresses) must be one of these
        ends, and the marches at the port must be that end's marches. A
        REPAIRED memory must pass a model retest with its final word, and a
@@ -1467,8 +1468,9 @@ row-spare-free collars, with the file word before each run. For every run it
 requires one report and one release, no change to a spare that was valid
 before, and the status of the exhaustive search (PASS, REPAIRED or
 IRREPARABLE, PASS or FAIL in TEST mode). A REPAIRED memory must get new
-spares inside the memory that cover every cell with the minimum number, on
-the lowest free indexes, with must-repair lines first. A TEST run must write
+spares inside the memory that cover every cell with the minimum number,
+placed right above the highest valid spare of each kind (interface
+specification 10.3), with must-repair lines first. A TEST run must write
 nothing. ``test_ra_bench[directed]`` runs the first ten cases below and
 ``test_ra_bench[maps]`` the next three, and ``test_ra_nrr`` runs the last
 (``make nrr``).
@@ -1665,6 +1667,17 @@ test-model`` runs it. Its tests are grouped below.
      - PASS and a one-round repair, a must-repair row whose first spare
        rows are faulty up to the round limit and beyond it, and rounds that
        start from valid spares in the word.
+   * - Spare order
+     - The spares left of a kind lie above the highest valid one and below
+       the descriptor's count. New lines fill them from the lowest up, a
+       row spare below a valid one stays free, lines that do not fit leave
+       the memory irreparable with nothing written, and a faulty spare row
+       3 above free row spares is repaired with column spare 0.
+   * - ABORT in REPAIR
+     - The file after an ABORT, by hand. A memory that the command wrote
+       spares for and that was not retested loses exactly its fresh
+       spares, while a memory not written and one that passed its retest
+       keep their words and fresh flags.
    * - Workload
      - Repair rate and normalized repair rate, the Polya-Eggenberger
        distribution's sum, mean and zero term, and 300 fault maps that are
@@ -1829,9 +1842,10 @@ Their cases are listed below.
      - The ``irq`` pin, write-one-to-clear bits on strobed bytes only, and
        the registers served and refused while BUSY (2, 4.1, 4.2, 15.3).
    * - ``repair_from_a_start_word``
-     - New spares on the lowest free indexes around valid ones, and valid
-       fields beyond the descriptor's spare counts leaving every spare of the
-       memory free (10.1, 10.3), against the model.
+     - New spares right above the highest valid one of each kind, a free
+       row spare below a valid one left unused, and valid fields beyond the
+       descriptor's spare counts leaving every spare of the memory free
+       (10.1, 10.3), against the model.
    * - ``rrf_write_right_before_repair``, ``rrf_write_before_empty_run``
      - An RRF_CMD write 3 to 10 cycles before REPAIR or TEST, with and
        without enabled memories: spares left from the new word and a start
@@ -1849,6 +1863,24 @@ Their cases are listed below.
      - ABORT completing in each cycle around a memory's report, with every
        result counter equal to the number of memories in its status (4.2,
        5.5).
+   * - ``abort_keeps_unrepaired_word``
+     - REPAIR of collar 2 from a word with two fresh spares, ended by ABORT
+       in t0 + 200, before the march reads its stuck cell. The memory is
+       NOT_TESTED, its word and fresh flags read back as written, the chains
+       hold them, and a TEST shows spare row 0 and spare IO 0 in use at the
+       SRAM port (5.5, 9.2, 9.3).
+   * - ``abort_after_repair_write``
+     - The same REPAIR beside collar 6, which has fresh spares and is still
+       testing, ended by ABORT once collar 2 reads REPAIRED and in every
+       cycle from collar 2's last OP to its report. Collar 2 keeps its word
+       or loses every fresh spare and never keeps a new spare, collar 6 and
+       a collar not enabled keep their spares and fresh flags, and the
+       chains hold the file (5.5).
+   * - ``faulty_spare_above_free``
+     - REPAIR of collar 0 whose only valid spare is row spare 3 while spare
+       row 3 has IO 0 stuck. The cell takes column spare 0, no row spare
+       below spare 3 is written, the memory is REPAIRED and a following
+       TEST passes (9.2, 10.1, 10.3).
 
 5. Invariants
 =============
@@ -1995,6 +2027,10 @@ The design review cases covered at the top level are listed below.
      - ``rrf_write_before_empty_run``, ``rrf_write_right_before_repair``
    * - R-42
      - ``early_abort_diag``, ``early_abort_diag_resume``
+   * - R-49
+     - ``abort_keeps_unrepaired_word``, ``abort_after_repair_write``
+   * - R-50
+     - ``faulty_spare_above_free``
 
 R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
 there alone. The cases of R-14, R-17 and R-20 run on the sweep build under
