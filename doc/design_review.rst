@@ -273,7 +273,7 @@ The findings are listed in the table below.
      - An ABORT in a REPAIR command made the fresh-flag walk drop the fresh spares of every memory still testing, also of a memory that the command never repaired. Collar 2 of the test build, holding row spare 0 on row 5 and spare IO 0 on IO 26 with both fresh flags set from an RRF_CMD write, read an empty word after an ABORT during its first March C pass, and the chain reload took both spares out of the collar.
      - High
      - The walk after an ABORT drops the fresh spares only of memories that the command repaired and whose retest has not ended. A report with status REPAIRED that the ABORT drops still marks its memory, because RA2 writes the new spares before it reports. Every other word keeps its spares and fresh flags (interface specification 5.5). The checker ``a_walk_drop_repaired`` asserts that the walk drops no memory without a REPAIRED report in the command, and ``a_walk_drop_aborted`` that it drops every memory whose REPAIRED report the ABORT dropped.
-     - ``test_spec_probes[abort_keeps_unrepaired_word]`` and the checkers ``a_walk_drop_repaired`` and ``a_walk_drop_aborted``.
+     - ``test_spec_probes[abort_keeps_unrepaired_word]``, ``test_spec_probes[abort_after_failing_read]`` and the checkers ``a_walk_drop_repaired`` and ``a_walk_drop_aborted``.
    * - R-50
      - A word with a free spare below a valid one, written with RRF_CMD or merged from fuse records when the record of a lower spare reads bad, was offered its free spares below the valid one. The collar lets the higher index win, so every new spare placed there lost to the valid spare. In collar 0 with row spare 3 valid and fused on row 4 and IO 0 of spare row 3 stuck, three REPAIR rounds wrote row spares 0, 1 and 2 for row 4, every retest failed, and the memory ended IRREPARABLE with three useless spares for FUSE_PROG.
      - High

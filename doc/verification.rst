@@ -1866,6 +1866,13 @@ Their cases are listed below.
        NOT_TESTED, its word and fresh flags read back as written, the chains
        hold them, and a TEST shows spare row 0 and spare IO 0 in use at the
        SRAM port (5.5, 9.2, 9.3).
+   * - ``abort_after_failing_read``
+     - The same REPAIR with a stuck-at-1 cell at address 0, which March C
+       fails early in its second element, ended by ABORT in t0 + 400, at
+       least 32 cycles after the first failing read that the model gives.
+       The memory is NOT_TESTED, its word and fresh flags read back as
+       written, the chains hold them, and a TEST matches the model OP by OP
+       with both spares applied (5.5).
    * - ``abort_after_repair_write``
      - The same REPAIR beside collar 6, which has fresh spares and is still
        testing, ended by ABORT once collar 2 reads REPAIRED and in every

@@ -156,6 +156,14 @@ IDLE_COLLAR = 12
 IDLE_FIELDS = [0x8003, 0, 0, 0, 0, 0, 0, 0]
 IDLE_FLAGS = 0x01
 
+# The same word with a stuck-at-1 cell at address 0 (row 0, IO 3) instead.
+# March C first fails it in OP 160 of 880, early in element 1, and its fail
+# is back at the slot within the 32-cycle round trip of interface 6.4. An
+# ABORT completing in t0 + 400 comes long after that and cuts the march.
+EARLY_CELL = (0, 3)
+EARLY_ABORT = 400
+ROUND_TRIP = 32
+
 # cycles polled for collar 2's report, and the most ABORT cycles swept
 REPORT_WAIT = 4000
 SWEEP_MOST = 160
@@ -1005,6 +1013,10 @@ def keep_faults(desc):
     return cell_faults(desc, [KEEP_CELL])
 
 
+def early_faults(desc):
+    return cell_faults(desc, [EARLY_CELL], "SA1")
+
+
 def abort_start(descs, collars):
     """File words before the command, each collar from its own table."""
     table = {KEEP_COLLAR: (KEEP_FIELDS, KEEP_FLAGS),
@@ -1101,6 +1113,26 @@ async def abort_file_errors(env, start, collars, label, written):
     return failures, KEEP_COLLAR in written
 
 
+async def retest_errors(env, cid, program, faults, repair):
+    """TEST of one memory after the ABORT, its status and port OPs against
+    the model with repair applied."""
+    failures = []
+    desc = env.descs[cid]
+    env.clear_ops()
+    env.monitor_on = True
+    await env.run("TEST", [cid])
+    env.monitor_on = False
+    fails, _, _ = expected_result(desc, program, faults, repair)
+    want = FAIL if fails else PASS
+    got = await env.mem_status(cid)
+    if got != want:
+        failures.append("TEST after the ABORT: collar %d %s, model %s" % (
+            cid, status_text(got), STATUS_NAME[want]))
+    failures += ["TEST after the ABORT: %s" % line for line in compare_ops(
+        cid, desc, expand(program, desc), env.ops[cid], env.dw, repair)[:3]]
+    return failures
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def abort_keeps_unrepaired_word(dut):
     """REPAIR of collar 2 from a word with two fresh spares, ended by an
@@ -1139,22 +1171,58 @@ async def abort_keeps_unrepaired_word(dut):
                  KEEP_COLLAR)
 
     # both spares at the SRAM port
-    env.clear_ops()
-    env.monitor_on = True
-    await env.run("TEST", [KEEP_COLLAR])
-    env.monitor_on = False
-    fails, _, _ = expected_result(desc, program, faults, repair)
-    want = FAIL if fails else PASS
-    got = await env.mem_status(KEEP_COLLAR)
-    if got != want:
-        failures.append("TEST after the ABORT: collar %d %s, model %s" % (
-            KEEP_COLLAR, status_text(got), STATUS_NAME[want]))
-    failures += ["TEST after the ABORT: %s" % line for line in compare_ops(
-        KEEP_COLLAR, desc, plan, env.ops[KEEP_COLLAR], env.dw, repair)[:3]]
+    failures += await retest_errors(env, KEEP_COLLAR, program, faults, repair)
     assert not failures, "\n".join(failures[:30])
     await env.clear_faults()
     await final_checks(env)
     hmb_env.export_coverage("abort_keeps_unrepaired_word")
+
+
+@cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
+async def abort_after_failing_read(dut):
+    """REPAIR of collar 2 from the same word, with a stuck-at-1 cell at
+    address 0, ended by an ABORT completing in t0 + 400. The first failing
+    read and its fail come well before the ABORT, but the march never ends,
+    so the command writes no spare for the memory. It is NOT_TESTED and
+    keeps its spares and fresh flags, and the chains still hold them
+    (interface 5.5). A TEST then shows both spares at the SRAM port."""
+    env = await powered(dut)
+    pins = Pins(env)
+    failures = []
+    program = program_of("march_c")
+    desc = env.descs[KEEP_COLLAR]
+    faults = early_faults(desc)
+    start = abort_start(env.descs, [KEEP_COLLAR])
+    repair = start[KEEP_COLLAR].repair(desc)
+    plan = expand(program, desc)
+    await env.clear_faults()
+    await env.load_faults(KEEP_COLLAR, faults)
+    await env.load_program(program)
+    t0, abort, _ = await aborted_repair(env, pins, start, [KEEP_COLLAR], [KEEP_COLLAR],
+                                        EARLY_ABORT)
+
+    # the first failing read before the ABORT, the march cut
+    seen = env.ops[KEEP_COLLAR]
+    first = first_fail_index(desc, program, faults, repair)
+    failing = seen[first].cycle - t0 if len(seen) > first else None
+    if failing is None or failing + ROUND_TRIP > abort - t0 or len(seen) >= len(plan):
+        failures.append("collar %d issued %d of %d OPs, the first failing read is OP %d "
+                        "(in t0 + %s), ABORT in t0 + %d" % (
+                            KEEP_COLLAR, len(seen), len(plan), first, failing, abort - t0))
+    failures += scoreboard.prefix_errors(KEEP_COLLAR, desc, plan, seen, env.dw, repair,
+                                         "REPAIR march")[:3]
+    errors, _ = await abort_file_errors(env, start, [KEEP_COLLAR],
+                                        "ABORT in t0 + %d" % (abort - t0), set())
+    failures += errors
+    env.log.info("ABORT in t0 + %d after %d OPs of collar %d, first failing read in t0 + %s",
+                 abort - t0, len(seen), KEEP_COLLAR, failing)
+
+    # both spares at the SRAM port
+    failures += await retest_errors(env, KEEP_COLLAR, program, faults, repair)
+    assert not failures, "\n".join(failures[:30])
+    await env.clear_faults()
+    await final_checks(env)
+    hmb_env.export_coverage("abort_after_failing_read")
 
 
 @cocotb.test(timeout_time=WATCHDOG_US * 4, timeout_unit="us")
@@ -1311,6 +1379,7 @@ TESTS = [
     "rrf_write_before_empty_run",
     "fuse_prog_beyond_spare_counts",
     "abort_keeps_unrepaired_word",
+    "abort_after_failing_read",
     "abort_after_repair_write",
     "faulty_spare_above_free",
 ]
@@ -1417,6 +1486,14 @@ def test_spec_probes_stimulus():
     assert len(expand(program, descs[RUNNING_COLLAR])) > 2 * len(expand(program, desc)) + 1024
     assert all(word.flags and word.repair(descs[cid]) for cid, word in start.items()
                if cid in (KEEP_COLLAR, RUNNING_COLLAR, IDLE_COLLAR))
+    faults = early_faults(desc)
+    plan = expand(program, desc)
+    first = first_fail_index(desc, program, faults, repair)
+    assert desc.address(EARLY_CELL[0], 0) == 0 and plan[first].elem == 1
+    assert first + OVERHEAD_LIMIT + ROUND_TRIP < EARLY_ABORT < len(plan)
+    model = scoreboard.RepairOutcomes(desc, program, faults, start[KEEP_COLLAR])
+    assert model.statuses() == {"REPAIRED"}
+    assert all(leaf.word != start[KEEP_COLLAR] for leaf in model.leaves)
 
     desc = descs[ABOVE_COLLAR]
     program = program_of("mats_plus")
