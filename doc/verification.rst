@@ -1869,6 +1869,13 @@ Their cases are listed below.
        NOT_TESTED, its word and fresh flags read back as written, the chains
        hold them, and a TEST shows spare row 0 and spare IO 0 in use at the
        SRAM port (5.5, 9.2, 9.3).
+   * - ``abort_after_failing_read``
+     - The same REPAIR with a stuck-at-1 cell at address 0, which March C
+       fails early in its second element, ended by ABORT in t0 + 400, at
+       least 32 cycles after the first failing read that the model gives.
+       The memory is NOT_TESTED, its word and fresh flags read back as
+       written, the chains hold them, and a TEST matches the model OP by OP
+       with both spares applied (5.5).
    * - ``abort_after_repair_write``
      - The same REPAIR beside collar 6, which has fresh spares and is still
        testing, ended by ABORT once collar 2 reads REPAIRED and in every
@@ -2028,7 +2035,7 @@ The design review cases covered at the top level are listed below.
    * - R-42
      - ``early_abort_diag``, ``early_abort_diag_resume``
    * - R-49
-     - ``abort_keeps_unrepaired_word``, ``abort_after_repair_write``
+     - ``abort_keeps_unrepaired_word``, ``abort_after_failing_read``, ``abort_after_repair_write``
    * - R-50
      - ``faulty_spare_above_free``
 
