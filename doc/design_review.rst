@@ -279,3 +279,8 @@ The findings are listed in the table below.
      - High
      - Spares of one kind are used in index order. ``spare_use_of``, which the spare use table, the scheduler's queue stream and the RA2 write-back share, counts every spare up to the highest valid one as used, and the write-back places the new lines right above it (interface specification 10.1 and 10.3). The RA2 checker asserts the placement (``a_new_row_above_valid``, ``a_new_row_packed`` and their column twins).
      - ``test_spec_probes[faulty_spare_above_free]``.
+   * - R-51
+     - Every ``clk`` input and output of every layout unit had a maximum delay of 625 ps, so a register path from one unit into another was allowed 1,458 ps in the sender and 1,458 ps in the receiver, 2,916 ps on a 2,083 ps period before any wire. The scheduler's register file request loop added up to 3,416 ps. Hold at a unit's inputs was referenced to that unit's own clock tree only, so the per-unit signoff showed neither setup nor hold between units.
+     - High
+     - Each connection between units has an arrival, and the sender's and the receiver's shares add up to the period less a 60 ps margin for the wire and 40 ps of skew between unit clock trees. Every unit output changes no earlier than 90 ps after its unit's earliest register clock, which covers the receiver's 50 ps minimum input delay and that skew. The chains through a unit have arrivals that fit one period (physical design notes, section 3.2).
+     - ``make pnr`` of every unit with these budgets, signed off at both corners (README, Place and Route). No timing run of the assembled layout.

@@ -106,14 +106,10 @@ the same on both. ``make pnr-netlists`` runs the synthesis step of
 ``netlists.txt`` in the layout folder a line per unit with the first 16
 digits of the SHA-256 checksum of its ``1_2_yosys.v`` without the attribute
 lines, which carry source line numbers, and the count of its cell lines.
-RA1 slice 0, RA2, the sequencer, the fuse controller, the distribution, the
-fail log and the collars were laid out on two trees older than the first
-release candidate (commit 295c0da), and each gave the same line there as on
-that commit. The test bus was laid out on commit 295c0da. After the fixes of
-design review R-36 to R-40 the access unit and the repair register file were
-laid out on the RTL of commit 72d1898, on which the units above gave the same
-line as on commit 295c0da. The scheduler was laid out on this release's RTL,
-and every other unit gave the same line there as on commit 72d1898.
+Every unit was laid out on this tree's RTL. For every unit laid out before
+the last RTL change of the tree, the checksum and cell count of its layout's
+synthesis netlist, taken as ``make pnr-netlists`` takes them, equal the line
+that ``make pnr-netlists`` gave on the final tree.
 
 ``make pnr-ra1-same`` ran on an earlier tree, where the two netlists were
 identical byte for byte. Both have 28,115 cells, of which 3,149 are flops,
@@ -122,7 +118,7 @@ eqy proved all 4,038 partitions equivalent. The run took 39 minutes, of
 which the proof took 34, and its processes together peaked at about 1.4 GB.
 ``make pnr-netlists`` gave ``ra1_1`` the same checksum and cell count as
 ``ra1_0`` on that tree, on commit 295c0da, on commit 72d1898 and on this
-release's RTL.
+tree, where both have 28,115 cell lines.
 
 3. Constraints
 ==============
@@ -1245,16 +1241,12 @@ The layout runs share the machine with other builds. At a load of 25 to 30 on
 eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
 wall time by the same factor. The cores column of the step table shows this.
 
-The units of the layout table ran on the trees given in section 2, as
-listed below with the wall time and peak memory of each group of flow steps.
-``make pnr-report`` lists every flow step with its cores. RA1 slice 0, RA2
-and the sequencer ran with 8 router threads, each beside small units and tests only, and the other
-units with 2 or 3 cores each, one or two at a time. The test bus ran with 3
-cores beside synthesis and tests, at a load of about 13 on eight cores. The
-access unit and the repair register file ran on the RTL of commit 72d1898,
-three units at a time with 2 cores each on six CPUs, beside the CI run on the
-other two and the tests of the fixes. The scheduler ran on this release's
-RTL with 3 cores, beside the full build's synthesis and tests.
+The units of the layout table are listed below with the wall time and peak
+memory of each group of flow steps. ``make pnr-report`` lists every flow step
+with its cores. The units ran side by side on eight CPUs. RA1 slice 0 ran
+with 4 cores and the sequencer with 6, each beside small units with 2 cores
+and tests, and RA2 ran alone with 8 cores. The scheduler, the test bus and
+the other small units ran with 2 cores each, two to four at a time.
 
 .. list-table:: Layout run time and peak memory by step group (``make pnr``)
    :header-rows: 1

@@ -81,6 +81,15 @@ ifneq ($(HMB_HOLD_MARGIN_$(HMB_UNIT)),)
   export HOLD_SLACK_MARGIN = $(HMB_HOLD_MARGIN_$(HMB_UNIT))
 endif
 
+# RA2's path from its fault state inputs to fault_take has 250 ps between the
+# two connection budgets, and the routed unit missed it by 29.5 ps with a
+# setup repair aimed at zero slack, so its repairs aim 50 ps higher.
+HMB_SETUP_MARGIN_ra2 = 50
+
+ifneq ($(HMB_SETUP_MARGIN_$(HMB_UNIT)),)
+  export SETUP_SLACK_MARGIN = $(HMB_SETUP_MARGIN_$(HMB_UNIT))
+endif
+
 # Before each repair after the clock tree, hold.tcl takes the input delays
 # from the clock tree and lets hold buffers reach this percentage of the
 # instances.

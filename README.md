@@ -14,11 +14,14 @@ holds the RTL of every feature listed below, the interface specification and
 design notes in `doc/`, the register header `sw/hmb_regs.h`, the testbench
 with its reference model, and the synthesis and layout scripts. Lint,
 elaboration, the formal proofs, the regression with coverage and the mutant
-rows with a kill on record ran on this tree in CI. Both builds' synthesis,
-the gate-level tests, `make test-load` and `make soak` ran on its RTL, and
-every unit of the pnr build was laid out on its RTL or on a tree that gives
-the same netlist for that unit (Place and Route below), with every net
-routed, no DRC violation and no negative slack at either corner.
+rows with a kill on record ran on this tree in CI. The pnr build's
+synthesis and the gate-level tests ran on its RTL, and every unit of the pnr build was
+laid out on its RTL (Place and Route below), with every net routed, no DRC
+violation and no negative slack at either corner. The full build's
+synthesis, `make test-load` and `make soak` ran on the RTL of commit
+1b6b6a3, which differs from this
+tree's in the ABORT handling of the scheduler and RA2 and in the spare order
+of the package and the RA2 write-back (design review R-49 and R-50).
 Every figure below names the make target that measured it, and a figure
 taken on an earlier tree says so.
 
@@ -171,25 +174,28 @@ that run.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone of this tree
-(commit 1ad0327, whose RTL and tests are this release's) with an empty HOME,
-on all eight CPUs of an 8-core machine with nothing else running.
+(commit d910b41, whose RTL, tests and scripts are this tree's) with an empty
+HOME, on the eight CPUs of an 8-core machine that also ran the layout of RA2
+on four cores and shorter test runs for part of the time.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 221 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 247 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 38 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 335 pass, no known failure, 777 s | `make test` |
-| Line and branch coverage from the regression's own models | 99.4% of lines (3,033 of 3,050), 98.4% of branch arms (1,648 of 1,675) merged per source line, 51 lines excluded with their reasons; every cover point bin hit | `make coverage` |
-| Mutants with a kill on record | 73 rows, all killed, 456 s | `make mutants-kills` |
-| CI wall time on eight CPUs, all six targets | 845 s (CPU time 5,603 s, peak 6.0 GB in one process), 342 passed | `bash .ci/run` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 305 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 240 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 65 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 346 pass, no known failure, 1,021 s | `make test` |
+| Line and branch coverage from the regression's own models | 99.3% of lines (3,040 of 3,060), 98.3% of branch arms (1,649 of 1,677) merged per source line, 51 lines excluded with their reasons; every cover point bin hit | `make coverage` |
+| Mutants with a kill on record | 73 rows, all killed, 567 s | `make mutants-kills` |
+| CI wall time on eight CPUs, all six targets | 1,121 s (CPU time 6,965 s), 353 passed | `bash .ci/run` |
 
-A second clean-clone run with an empty HOME (commit 7363d05, which differs
-from 1ad0327 in documents only), restricted to two CPUs (`taskset -c 0,1`)
-of the same machine with nothing else running, passed the same 342 checks in
-2,931 s (49 minutes) with 5,802 s of CPU time (lint 291 s, elab 564 s,
-formal 42 s, test 2,872 s, coverage 45 s, `make mutants-kills` 1,742 s, the
-targets overlapping), within the 90 minutes that CI may take on two CPUs.
+The CI run was not repeated on two CPUs on this tree. A clean-clone run with
+an empty HOME on commit 7363d05, restricted to two CPUs (`taskset -c 0,1`)
+of the same machine with nothing else running, passed its 342 checks in
+2,931 s (49 minutes) with 5,802 s of CPU time. This tree's run took 6,965 s
+of CPU time against 5,603 s for the eight-CPU run of that tree, partly
+because it shared the machine, so at that ratio a two-CPU run of this tree
+would take about 3,600 s, within the 90 minutes that CI may take on two
+CPUs. That figure is an estimate, not a measurement.
 
 The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 86
 rows: the 73 with a kill on record above, 12 proved equivalent by eqy
@@ -205,8 +211,8 @@ saturating cycle count. The last whole run of the table with the proofs,
 every row of that run that this tree keeps (`dv/mutants/results.rst`,
 section 7.1).
 
-`make -j3 soak` ran the random regression on seeds 101 to 132 on this
-release's RTL and tests, three seeds at a time beside the full build's
+`make -j3 soak` ran the random regression on seeds 101 to 132 on the RTL
+and tests of commit 1b6b6a3, three seeds at a time beside the full build's
 synthesis: all 32 passed, 42 to 184 s each, in 17 minutes with the model
 build. On the first candidate's RTL a first run
 failed seeds 105, 113, 116 and 129 in the
@@ -232,20 +238,19 @@ mapping, and the per-unit figures come from the same netlist. The netlist is
 timed before placement at the slow corner against the 2.083 ns `clk` period.
 Only data pins are timed at this stage, because the reset nets are buffered
 at placement. The pnr build gave the figures below in `make synth-pnr` (the
-pnr half of `make synth`) on this release's RTL, beside the full build's
-synthesis and the unit netlists of `make pnr-netlists` on the same eight
-CPUs.
+pnr half of `make synth`) on this tree's RTL, beside layout runs on the
+same eight CPUs.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 144,299 |
+| Cells | 144,743 |
 | Flops | 19,631 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 21,514 um2 |
+| Area | 21,559 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 465 s at 0.87 GB, timing 29 s at 0.95 GB, units 16 s at 1.32 GB |
+| Run time, peak memory | netlist 527 s at 0.87 GB, timing 29 s at 0.95 GB, units 17 s at 1.33 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The top level holds the OR gate of the `busy` port, between the
@@ -255,25 +260,25 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 
 | Unit | Cells | Flops | Area (um2) | Worst register path slack |
 |---|---|---|---|---|
-| collars | 17,987 | 2,201 | 2,416 | +1,440 ps |
+| collars | 17,981 | 2,201 | 2,414 | +1,440 ps |
 | test bus | 4,928 | 2,858 | 1,270 | +1,594 ps |
-| scheduler | 5,517 | 977 | 789 | +894 ps |
-| sequencer, generators | 25,564 | 2,741 | 3,604 | +1,047 ps |
-| RA1 slice 0 | 24,550 | 2,801 | 3,382 | +851 ps |
+| scheduler | 5,485 | 977 | 783 | +855 ps |
+| sequencer, generators | 25,615 | 2,741 | 3,611 | +1,093 ps |
+| RA1 slice 0 | 24,319 | 2,801 | 3,368 | +822 ps |
 | RA1 slice 1 | 24,647 | 2,801 | 3,412 | +822 ps |
-| RA2 | 22,048 | 1,863 | 2,856 | +1,041 ps |
-| repair register file | 1,284 | 253 | 453 | +999 ps |
-| distribution | 6,933 | 1,316 | 996 | +982 ps |
-| access | 4,234 | 617 | 570 | +945 ps |
-| fuse | 6,104 | 1,153 | 881 | +1,112 ps |
-| fail log | 500 | 50 | 886 | +1,399 ps |
+| RA2 | 22,111 | 1,863 | 2,855 | +1,024 ps |
+| repair register file | 1,333 | 253 | 449 | +941 ps |
+| distribution | 6,933 | 1,316 | 996 | +926 ps |
+| access | 4,771 | 617 | 630 | +913 ps |
+| fuse | 6,117 | 1,153 | 885 | +986 ps |
+| fail log | 500 | 50 | 886 | +1,333 ps |
 | top level | 3 | 0 | 0.3 | |
-| sum | 144,299 | 19,631 | 21,514 | |
+| sum | 144,743 | 19,631 | 21,559 | |
 
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
-(256 collars, 8 slots) whole on this release's RTL and timed it whole,
+(256 collars, 8 slots) whole on the RTL of commit 1b6b6a3 and timed it whole,
 beside the pnr build's synthesis, the unit netlists of `make pnr-netlists`,
 `make test-load` and `make soak` on the same eight CPUs. Before
 placement the clocks are ideal, so `syn/timing.tcl` replaces the SDC's input
@@ -387,32 +392,32 @@ step are in `doc/physical.rst`, section 6.
 
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Worst port-to-port path, slow | Worst port-to-port path, fast | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| RA1 slice 0 | 26,774, 0 | 0 | +86.4 ps, 0.0 | +29.2 ps, 0.0 | none | none | 40.5% | 26,961 | 1:16:52, 12.0 GB |
-| RA2 | 23,073, 0 | 0 | +125.5 ps, 0.0 | +45.4 ps, 0.0 | +125.5 ps, `fault_state[1774]` to `slot_released[0]` | +407.7 ps, `fault_state[1774]` to `slot_released[0]` | 30.5% | 22,022 | 0:32:26, 9.7 GB |
-| sequencer, generators | 26,811, 0 | 0 | +252.6 ps, 0.0 | +20.5 ps, 0.0 | none | none | 41.0% | 26,662 | 0:37:39, 10.7 GB |
-| test bus | 6,811, 0 | 0 | +842.1 ps, 0.0 | +22.4 ps, 0.0 | none | none | 22.0% | 6,556 | 0:38:15, 4.8 GB |
-| scheduler | 8,145, 0 | 0 | +90.8 ps, 0.0 | +27.9 ps, 0.0 | +90.8 ps, `run_budget[5]` to `rrf_req` | +376.3 ps, `run_budget[5]` to `rrf_req` | 41.2% | 7,989 | 0:24:14, 3.2 GB |
-| access | 5,897, 0 | 0 | +92.3 ps, 0.0 | +31.7 ps, 0.0 | +92.3 ps, `rst_n` to `pready` | +201.6 ps, `rst_n` to `pready` | 21.7% | 5,364 | 0:27:28, 3.1 GB |
-| repair register file | 4,385, 0 | 0 | +117.8 ps, 0.0 | +30.2 ps, 0.0 | +117.8 ps, `req[1]` to `gnt[4]` | +391.2 ps, `req[1]` to `gnt[4]` | 47.6% | 3,570 | 0:23:48, 2.0 GB |
-| fuse | 6,220, 0 | 0 | +119.3 ps, 0.0 | +31.1 ps, 0.0 | +119.3 ps, `rst_n` to `efuse_prog` | +222.0 ps, `rst_n` to `efuse_prog` | 41.9% | 6,168 | 0:27:16, 2.7 GB |
-| fail log | 2,275, 0 | 0 | +982.1 ps, 0.0 | +29.2 ps, 0.0 | none | none | 44.7% | 1,893 | 0:12:48, 1.7 GB |
-| distribution | 6,832, 0 | 0 | +806.6 ps, 0.0 | +46.8 ps, 0.0 | none | none | 40.7% | 6,907 | 0:13:47, 2.8 GB |
-| collar 0 | 1,042, 0 | 0 | +208.7 ps, 0.0 | +33.3 ps, 0.0 | +208.7 ps, `hop_cmd[7]` to `mem_req` | +418.8 ps, `hop_cmd[7]` to `mem_req` | 41.4% | 991 | 0:05:40, 1.2 GB |
-| collar 1 | 1,317, 0 | 0 | +218.0 ps, 0.0 | +33.8 ps, 0.0 | +218.0 ps, `hop_cmd[26]` to `mem_req` | +439.3 ps, `hop_cmd[26]` to `mem_req` | 43.1% | 1,257 | 0:13:37, 1.3 GB |
-| collar 2 | 1,875, 0 | 0 | +202.1 ps, 0.0 | +33.6 ps, 0.0 | +202.1 ps, `hop_cmd[26]` to `mem_req` | +425.4 ps, `hop_cmd[26]` to `mem_req` | 43.6% | 1,767 | 0:14:03, 1.5 GB |
-| collar 3 | 1,819, 0 | 0 | +184.0 ps, 0.0 | +33.6 ps, 0.0 | +184.0 ps, `hop_cmd[7]` to `mem_we` | +421.4 ps, `hop_cmd[7]` to `mem_we` | 43.6% | 1,711 | 0:11:13, 1.6 GB |
-| collar 4 | 1,031, 0 | 0 | +220.2 ps, 0.0 | +33.4 ps, 0.0 | +220.2 ps, `hop_cmd[26]` to `mem_we` | +422.3 ps, `hop_cmd[26]` to `mem_we` | 43.0% | 957 | 0:04:36, 1.2 GB |
-| collar 5 | 1,855, 0 | 0 | +183.6 ps, 0.0 | +33.7 ps, 0.0 | +183.6 ps, `hop_cmd[8]` to `mem_we` | +417.1 ps, `hop_cmd[8]` to `mem_we` | 43.4% | 1,747 | 0:10:37, 1.6 GB |
-| collar 6 | 1,272, 0 | 0 | +170.6 ps, 0.0 | +32.4 ps, 0.0 | +170.6 ps, `hop_cmd[8]` to `mem_req` | +416.6 ps, `hop_cmd[8]` to `mem_req` | 42.8% | 1,225 | 0:05:24, 1.3 GB |
-| collar 7 | 1,886, 0 | 0 | +224.2 ps, 0.0 | +35.2 ps, 0.0 | +224.2 ps, `hop_cmd[11]` to `mem_req` | +447.5 ps, `hop_cmd[11]` to `mem_req` | 43.3% | 1,778 | 0:06:18, 1.6 GB |
-| collar 8 | 1,830, 0 | 0 | +215.6 ps, 0.0 | +33.7 ps, 0.0 | +215.6 ps, `hop_cmd[6]` to `mem_req` | +431.4 ps, `hop_cmd[6]` to `mem_req` | 43.2% | 1,722 | 0:08:10, 1.6 GB |
-| collar 9 | 1,068, 0 | 0 | +161.4 ps, 0.0 | +34.1 ps, 0.0 | +161.4 ps, `hop_cmd[9]` to `mem_we` | +410.6 ps, `hop_cmd[9]` to `mem_we` | 42.9% | 1,032 | 0:05:37, 1.2 GB |
-| collar 10 | 1,601, 0 | 0 | +168.1 ps, 0.0 | +33.3 ps, 0.0 | +168.1 ps, `hop_cmd[9]` to `mem_req` | +416.0 ps, `hop_cmd[9]` to `mem_req` | 43.3% | 1,517 | 0:06:51, 1.4 GB |
-| collar 11 | 1,824, 0 | 0 | +218.2 ps, 0.0 | +34.3 ps, 0.0 | +218.2 ps, `hop_cmd[11]` to `mem_req` | +444.4 ps, `hop_cmd[11]` to `mem_req` | 43.7% | 1,716 | 0:07:30, 3.2 GB |
-| collar 12 | 1,334, 0 | 0 | +168.0 ps, 0.0 | +31.7 ps, 0.0 | +168.0 ps, `hop_cmd[9]` to `mem_req` | +415.7 ps, `hop_cmd[9]` to `mem_req` | 42.7% | 1,274 | 0:04:12, 1.3 GB |
-| collar 13 | 1,851, 0 | 0 | +204.9 ps, 0.0 | +33.2 ps, 0.0 | +204.9 ps, `hop_cmd[9]` to `mem_req` | +427.2 ps, `hop_cmd[9]` to `mem_we` | 43.8% | 1,743 | 0:05:18, 1.6 GB |
-| collar 14 | 1,014, 0 | 0 | +228.6 ps, 0.0 | +34.0 ps, 0.0 | +228.6 ps, `hop_cmd[8]` to `mem_we` | +441.8 ps, `hop_cmd[8]` to `mem_we` | 43.2% | 978 | 0:03:53, 1.2 GB |
-| collar 15 | 1,883, 0 | 0 | +209.6 ps, 0.0 | +34.0 ps, 0.0 | +209.6 ps, `hop_cmd[11]` to `mem_we` | +429.0 ps, `hop_cmd[11]` to `mem_we` | 43.5% | 1,775 | 0:09:34, 1.4 GB |
+| RA1 slice 0 | 29,278, 0 | 0 | +187.3 ps, 0.0 | +0.5 ps, 0.0 | none | none | 42.4% | 29,469 | 1:13:42, 10.7 GB |
+HMB_ROW_RA2
+| sequencer, generators | 28,024, 0 | 0 | +34.7 ps, 0.0 | +8.3 ps, 0.0 | none | none | 42.0% | 27,883 | 0:43:20, 10.1 GB |
+| test bus | 8,989, 0 | 0 | +430.2 ps, 0.0 | +9.9 ps, 0.0 | none | none | 24.3% | 8,741 | 0:29:01, 4.8 GB |
+| scheduler | 9,213, 0 | 0 | +77.3 ps, 0.0 | +3.7 ps, 0.0 | +347.8 ps, `run_budget[5]` to `rrf_req` | +659.4 ps, `run_budget[5]` to `rrf_req` | 45.0% | 9,061 | 0:20:07, 3.0 GB |
+| access | 6,585, 0 | 0 | +14.7 ps, 0.0 | +3.5 ps, 0.0 | +90.8 ps, `rst_n` to `pready` | +199.2 ps, `rst_n` to `pready` | 23.3% | 6,049 | 0:21:45, 3.0 GB |
+| repair register file | 5,001, 0 | 0 | +27.1 ps, 0.0 | +13.3 ps, 0.0 | +79.7 ps, `req[4]` to `gnt[0]` | +349.2 ps, `req[4]` to `gnt[0]` | 49.2% | 4,183 | 0:16:20, 1.9 GB |
+| fuse | 6,648, 0 | 0 | +102.9 ps, 0.0 | +3.3 ps, 0.0 | +102.9 ps, `rst_n` to `efuse_prog` | +214.3 ps, `rst_n` to `efuse_prog` | 43.3% | 6,602 | 0:19:03, 2.7 GB |
+| fail log | 2,277, 0 | 0 | +613.0 ps, 0.0 | +5.8 ps, 0.0 | none | none | 44.7% | 1,895 | 0:07:48, 2.5 GB |
+| distribution | 6,893, 0 | 0 | +6.8 ps, 0.0 | +6.5 ps, 0.0 | none | none | 40.8% | 6,969 | 0:21:38, 2.9 GB |
+| collar 0 | 1,105, 0 | 0 | +208.8 ps, 0.0 | +7.1 ps, 0.0 | +208.8 ps, `hop_cmd[7]` to `mem_req` | +419.0 ps, `hop_cmd[7]` to `mem_req` | 43.0% | 1,054 | 0:02:42, 1.2 GB |
+| collar 1 | 1,418, 0 | 0 | +217.4 ps, 0.0 | +14.0 ps, 0.0 | +217.4 ps, `hop_cmd[26]` to `mem_req` | +439.6 ps, `hop_cmd[26]` to `mem_req` | 45.2% | 1,358 | 0:04:04, 1.3 GB |
+| collar 2 | 2,006, 0 | 0 | +201.6 ps, 0.0 | +2.6 ps, 0.0 | +201.6 ps, `hop_cmd[26]` to `mem_req` | +431.7 ps, `hop_cmd[26]` to `mem_req` | 45.7% | 1,898 | 0:05:23, 1.6 GB |
+| collar 3 | 1,984, 0 | 0 | +182.4 ps, 0.0 | +13.7 ps, 0.0 | +182.4 ps, `hop_cmd[7]` to `mem_we` | +416.9 ps, `hop_cmd[7]` to `mem_we` | 46.2% | 1,875 | 0:08:24, 2.4 GB |
+| collar 4 | 1,131, 0 | 0 | +220.7 ps, 0.0 | +8.9 ps, 0.0 | +220.7 ps, `hop_cmd[26]` to `mem_we` | +421.4 ps, `hop_cmd[26]` to `mem_req` | 45.7% | 1,057 | 0:03:02, 1.2 GB |
+| collar 5 | 2,019, 0 | 0 | +182.6 ps, 0.0 | +8.4 ps, 0.0 | +182.6 ps, `hop_cmd[8]` to `mem_we` | +416.6 ps, `hop_cmd[8]` to `mem_we` | 45.7% | 1,909 | 0:06:17, 3.4 GB |
+| collar 6 | 1,357, 0 | 0 | +165.8 ps, 0.0 | +15.2 ps, 0.0 | +165.8 ps, `hop_cmd[8]` to `mem_req` | +415.1 ps, `hop_cmd[8]` to `mem_req` | 44.7% | 1,310 | 0:05:36, 1.3 GB |
+| collar 7 | 2,041, 0 | 0 | +220.9 ps, 0.0 | +12.0 ps, 0.0 | +220.9 ps, `hop_cmd[11]` to `mem_req` | +430.8 ps, `hop_cmd[11]` to `mem_req` | 45.7% | 1,933 | 0:11:04, 3.4 GB |
+| collar 8 | 1,994, 0 | 0 | +213.8 ps, 0.0 | +13.6 ps, 0.0 | +213.8 ps, `hop_cmd[6]` to `mem_req` | +428.4 ps, `hop_cmd[6]` to `mem_req` | 45.6% | 1,886 | 0:10:11, 1.6 GB |
+| collar 9 | 1,136, 0 | 0 | +154.3 ps, 0.0 | +7.7 ps, 0.0 | +154.3 ps, `hop_cmd[9]` to `mem_we` | +405.2 ps, `hop_cmd[9]` to `mem_we` | 44.7% | 1,100 | 0:02:56, 1.2 GB |
+| collar 10 | 1,733, 0 | 0 | +168.1 ps, 0.0 | +8.6 ps, 0.0 | +168.1 ps, `hop_cmd[9]` to `mem_req` | +417.1 ps, `hop_cmd[9]` to `mem_req` | 45.5% | 1,649 | 0:05:15, 1.5 GB |
+| collar 11 | 1,983, 0 | 0 | +216.8 ps, 0.0 | +3.4 ps, 0.0 | +216.8 ps, `hop_cmd[11]` to `mem_we` | +436.1 ps, `hop_cmd[11]` to `mem_we` | 45.9% | 1,875 | 0:07:50, 1.5 GB |
+| collar 12 | 1,435, 0 | 0 | +171.7 ps, 0.0 | +14.7 ps, 0.0 | +171.7 ps, `hop_cmd[9]` to `mem_req` | +417.4 ps, `hop_cmd[9]` to `mem_req` | 44.6% | 1,375 | 0:04:29, 1.3 GB |
+| collar 13 | 2,015, 0 | 0 | +199.0 ps, 0.0 | +13.9 ps, 0.0 | +199.0 ps, `hop_cmd[9]` to `mem_we` | +425.2 ps, `hop_cmd[9]` to `mem_we` | 46.3% | 1,907 | 0:04:32, 1.6 GB |
+| collar 14 | 1,083, 0 | 0 | +229.5 ps, 0.0 | +13.9 ps, 0.0 | +229.5 ps, `hop_cmd[8]` to `mem_we` | +442.1 ps, `hop_cmd[8]` to `mem_we` | 45.1% | 1,047 | 0:02:53, 1.2 GB |
+| collar 15 | 2,039, 0 | 0 | +214.4 ps, 0.0 | +3.2 ps, 0.0 | +214.4 ps, `hop_cmd[11]` to `mem_we` | +428.3 ps, `hop_cmd[11]` to `mem_we` | 45.8% | 1,931 | 0:07:32, 1.6 GB |
 
 RA1 slice 1 was not laid out. `make pnr-ra1-same` synthesizes both RA1
 slices as `make pnr` does and found the two netlists the same up to names:
@@ -420,18 +425,18 @@ equal cell counts by type, equal ports, an identical netlist once every name
 but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
 section 2), so the layout of slice 0 stands for slice 1. That run was on an
 earlier tree, and `make pnr-netlists` gave slice 1 the same checksum as
-slice 0 on that tree, on commit 295c0da and on this release's RTL.
+slice 0 on that tree, on commit 295c0da and on this tree (28,115 cells).
 
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
-starting at X. The first two runs below used this release's netlist from
-`make synth-pnr`, and the third maps this release's RTL to a netlist of its
-own. The three ran one after another beside other jobs, and the times are
+starting at X. The first two runs below used this tree's netlist from
+`make synth-pnr`, and the third maps this tree's RTL to a netlist of its
+own. The three ran one after another beside layout runs, and the times are
 the wall clock of the make target.
 
-`make gls` passed in 76 s (12 s to build, 64 s to simulate). The busy port
+`make gls` passed in 93 s (13 s to build, 80 s to simulate). The busy port
 fell 269 cycles after reset, and the power-on checks ended in cycle 306.
 The test ran 1,677 cycles (reset, fuse sense and load, a March C with a
 stuck-at fault and a repair on two collars of different distances and read
@@ -442,7 +447,7 @@ in all 1,665 cycles after reset.
 same netlist. The X check caught `pready` in the first cycle after reset
 and traced it through the ports of the APB and register file modules to
 that flop (`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away), so the target
-succeeded in 23 s (11 s to build, 10 s to simulate).
+succeeded in 26 s (14 s to build, 13 s to simulate).
 
 `make gls-generic` passed the same test, with the same cycle counts, on a
 flat netlist of Yosys gates in 307 s (229 s for the netlist, 27 s to build,
@@ -455,7 +460,7 @@ in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
 - The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
-- CI on two CPUs took 2,931 s here (49 minutes, Verification Results). An 8-CPU machine of another kind ran an earlier tree's regression about half as fast, so on two CPUs of that kind the run would come close to the 90-minute limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
+- CI on two CPUs took 2,931 s on an earlier tree (49 minutes, Verification Results) and was not run on two CPUs on this tree. An 8-CPU machine of another kind ran an earlier tree's regression about half as fast, so on two CPUs of that kind the run would come close to the 90-minute limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
 - Mutant M35 (the fail log's run flag set instead of cleared when the END of a diagnosed memory returns) survives and is waived, the only waiver of the table. A log that loses the fails of a memory started in slot 0 in the cycle its predecessor's END is accepted is the one stimulus that tells the mutant apart, and the unmutated RTL fails it too. The scheduler never issues that start, which the fail log's checker asserts (`a_start_apart_from_end`) and the fail log proof assumes.
@@ -465,6 +470,9 @@ an expected failure. No case is listed in this tree.
 - The top-level tests cannot see which slot a memory runs in, so "lowest free slot" is checked only at the scheduler's own assertions.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
 - The pauses that `test_pause` runs to their end use bits 13 and 16 of the pause count, up to 0x12003 cycles. A pause with one of bits 14, 15 or 17 to 31 set is only watched for 8,392 cycles without an OP and then ended by ABORT, because its whole length would take too long to simulate.
+- The timing between layout units rests on the SDC's connection budgets (Place and Route). No timing run of the assembled layout was made, so the 60 ps margin of every connection for the wire between two units and up to 40 ps of skew between their clock trees, and the balancing of the top-level clock tree to that skew, are assumptions of the budgets that no run has checked.
+- Several units meet their budgets with little slack, with no margin for jitter or on-chip variation in the SDC: setup +6.8 ps in the distribution, +14.7 ps in the access unit, +27.1 ps in the repair register file and +34.7 ps in the sequencer, and hold under +5 ps at the fast corner in RA1 slice 0, the scheduler, the access unit, the fuse controller and collars 2, 11 and 15 (`make pnr`).
+- The test bus reached hold at the fast corner only with a hold repair margin of 20 ps (`syn/pnr/config.mk`). With the 10 ps margin of the other units the routed unit took a later reference pin than its last repair and missed hold on one output by 0.1 ps.
 - Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
 - In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full` on an earlier tree with this test bus RTL, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
 - Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area in the synthesis step of `make pnr`. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
