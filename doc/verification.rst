@@ -2043,7 +2043,7 @@ R-4 to R-7 and R-11 are also covered on the redundancy-analysis bench, R-7
 there alone. The cases of R-14, R-17 and R-20 run on the sweep build under
 ``make test-load``. R-9, R-10, R-25 and R-27 are covered by synthesis runs, R-23
 and R-24 by ``make elab`` and the gate-level runs, and R-29, R-31, R-33 and
-R-44 to R-48 by layout runs. R-13 is also covered by the formal proof of the
+R-44 to R-48 and R-51 by layout runs. R-13 is also covered by the formal proof of the
 crossing. R-43 is covered on the scheduler unit bench.
 
 8. Mutants
