@@ -488,6 +488,11 @@ count the bit paths of all 15 collar modules.
      - 21
      - Removed. CTRL.ABORT_STOP passes a flop in the scheduler.
 
+The routed RA2 unit also has a path from ``fault_state`` to ``fault_take``,
+which this list, taken on an earlier netlist, lacks and the SDC gives no
+budget of its own. It fails setup by 29.5 ps at the slow corner (README,
+known issues).
+
 The test bus, fail log, distribution and TAP have no such path, and neither
 have the sequencer and the register file once the readback is registered.
 
@@ -1260,211 +1265,211 @@ the other small units ran with 2 cores each, two to four at a time.
      - Detailed route
      - Fill and report
    * - RA1 slice 0
-     - 0:02:29, 0.3 GB
-     - 0:00:29, 0.4 GB
-     - 0:06:20, 0.8 GB
-     - 0:00:46, 0.6 GB
-     - 0:04:32, 1.1 GB
-     - 1:00:18, 12.0 GB
-     - 0:01:58, 1.3 GB
+     - 0:01:59, 0.3 GB
+     - 0:00:25, 0.4 GB
+     - 0:02:28, 0.7 GB
+     - 0:00:28, 0.7 GB
+     - 0:03:46, 1.1 GB
+     - 1:02:55, 10.7 GB
+     - 0:01:41, 1.3 GB
    * - RA2
-     - 0:01:03, 0.3 GB
-     - 0:00:29, 0.4 GB
-     - 0:03:32, 0.8 GB
-     - 0:00:24, 0.6 GB
-     - 0:02:11, 0.9 GB
-     - 0:23:20, 9.7 GB
-     - 0:01:26, 1.1 GB
+     - 0:00:55, 0.3 GB
+     - 0:00:25, 0.4 GB
+     - 0:01:43, 0.7 GB
+     - 0:00:34, 0.6 GB
+     - 0:01:41, 0.9 GB
+     - 0:15:35, 9.9 GB
+     - 0:01:39, 1.1 GB
    * - Sequencer, generators
-     - 0:00:49, 0.3 GB
-     - 0:01:06, 0.4 GB
-     - 0:02:43, 0.8 GB
-     - 0:00:23, 0.6 GB
-     - 0:02:12, 1.0 GB
-     - 0:29:21, 10.7 GB
-     - 0:01:05, 1.1 GB
+     - 0:01:17, 0.3 GB
+     - 0:01:59, 0.4 GB
+     - 0:03:21, 0.7 GB
+     - 0:00:28, 0.6 GB
+     - 0:05:00, 1.1 GB
+     - 0:29:07, 10.1 GB
+     - 0:02:09, 1.1 GB
    * - Scheduler
-     - 0:00:37, 0.3 GB
-     - 0:00:32, 0.3 GB
-     - 0:01:29, 0.5 GB
-     - 0:00:27, 0.5 GB
-     - 0:03:43, 0.5 GB
-     - 0:16:08, 3.2 GB
-     - 0:01:19, 0.5 GB
-   * - Access
-     - 0:00:36, 0.3 GB
-     - 0:00:36, 0.3 GB
-     - 0:01:20, 0.5 GB
-     - 0:00:13, 0.4 GB
-     - 0:01:37, 0.5 GB
-     - 0:22:34, 3.1 GB
-     - 0:00:30, 0.5 GB
-   * - Test bus
-     - 0:00:17, 0.3 GB
-     - 0:00:37, 0.3 GB
-     - 0:01:22, 0.5 GB
-     - 0:00:35, 0.4 GB
-     - 0:07:45, 0.6 GB
-     - 0:26:21, 4.8 GB
-     - 0:01:16, 0.7 GB
-   * - Repair register file
-     - 0:00:27, 0.3 GB
-     - 0:00:43, 0.3 GB
-     - 0:01:16, 0.5 GB
-     - 0:00:11, 0.3 GB
-     - 0:00:48, 0.5 GB
-     - 0:19:41, 2.0 GB
-     - 0:00:42, 0.4 GB
-   * - Fuse
-     - 0:00:27, 0.3 GB
-     - 0:00:41, 0.3 GB
-     - 0:01:44, 0.5 GB
-     - 0:00:30, 0.4 GB
-     - 0:03:40, 0.5 GB
-     - 0:19:47, 2.7 GB
-     - 0:00:28, 0.5 GB
-   * - Fail log
-     - 0:00:18, 0.3 GB
-     - 0:00:42, 0.3 GB
-     - 0:01:26, 0.4 GB
-     - 0:00:33, 0.3 GB
-     - 0:00:57, 0.5 GB
-     - 0:08:25, 1.7 GB
-     - 0:00:26, 0.4 GB
-   * - Distribution
-     - 0:00:26, 0.3 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:32, 0.6 GB
-     - 0:00:10, 0.4 GB
-     - 0:02:25, 0.5 GB
-     - 0:09:27, 2.8 GB
-     - 0:00:32, 0.5 GB
-   * - Collar 0
-     - 0:00:12, 0.3 GB
-     - 0:00:24, 0.3 GB
-     - 0:00:43, 0.4 GB
-     - 0:00:12, 0.3 GB
-     - 0:00:23, 0.4 GB
-     - 0:03:07, 1.2 GB
-     - 0:00:40, 0.4 GB
-   * - Collar 1
-     - 0:00:21, 0.3 GB
-     - 0:00:20, 0.3 GB
-     - 0:01:24, 0.4 GB
-     - 0:00:38, 0.3 GB
-     - 0:01:08, 0.4 GB
-     - 0:08:17, 1.3 GB
-     - 0:01:29, 0.4 GB
-   * - Collar 2
-     - 0:00:33, 0.3 GB
-     - 0:00:46, 0.3 GB
-     - 0:01:16, 0.4 GB
-     - 0:00:37, 0.3 GB
-     - 0:01:20, 0.4 GB
-     - 0:08:42, 1.5 GB
-     - 0:00:49, 0.4 GB
-   * - Collar 3
-     - 0:00:22, 0.3 GB
      - 0:00:28, 0.3 GB
-     - 0:01:13, 0.4 GB
+     - 0:00:20, 0.3 GB
+     - 0:00:58, 0.6 GB
+     - 0:00:21, 0.4 GB
+     - 0:02:51, 0.6 GB
+     - 0:14:35, 3.0 GB
+     - 0:00:35, 0.5 GB
+   * - Access
+     - 0:00:31, 0.3 GB
+     - 0:00:30, 0.3 GB
+     - 0:00:55, 0.6 GB
+     - 0:00:24, 0.4 GB
+     - 0:01:43, 0.5 GB
+     - 0:17:06, 3.0 GB
+     - 0:00:38, 0.5 GB
+   * - Test bus
+     - 0:00:29, 0.3 GB
+     - 0:00:42, 0.3 GB
+     - 0:01:49, 0.5 GB
+     - 0:00:32, 0.4 GB
+     - 0:04:37, 0.6 GB
+     - 0:19:53, 4.8 GB
+     - 0:00:58, 0.7 GB
+   * - Repair register file
+     - 0:00:21, 0.3 GB
+     - 0:00:27, 0.3 GB
+     - 0:00:46, 0.4 GB
+     - 0:00:18, 0.4 GB
+     - 0:01:04, 0.5 GB
+     - 0:12:54, 1.9 GB
+     - 0:00:29, 0.4 GB
+   * - Fuse
+     - 0:00:17, 0.3 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:38, 0.5 GB
+     - 0:00:12, 0.4 GB
+     - 0:01:36, 0.5 GB
+     - 0:15:16, 2.7 GB
+     - 0:00:47, 0.5 GB
+   * - Fail log
+     - 0:00:08, 0.3 GB
+     - 0:00:23, 0.3 GB
+     - 0:00:31, 0.4 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:26, 0.4 GB
+     - 0:05:43, 2.5 GB
+     - 0:00:20, 0.4 GB
+   * - Distribution
+     - 0:00:22, 0.3 GB
      - 0:00:25, 0.3 GB
-     - 0:01:11, 0.4 GB
-     - 0:06:54, 1.6 GB
-     - 0:00:41, 0.4 GB
+     - 0:01:19, 0.6 GB
+     - 0:00:25, 0.4 GB
+     - 0:03:15, 0.5 GB
+     - 0:15:08, 2.9 GB
+     - 0:00:44, 0.5 GB
+   * - Collar 0
+     - 0:00:09, 0.3 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:21, 0.4 GB
+     - 0:00:08, 0.3 GB
+     - 0:00:15, 0.4 GB
+     - 0:01:16, 1.2 GB
+     - 0:00:16, 0.4 GB
+   * - Collar 1
+     - 0:00:08, 0.3 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:23, 0.4 GB
+     - 0:00:08, 0.3 GB
+     - 0:00:20, 0.4 GB
+     - 0:02:32, 1.3 GB
+     - 0:00:18, 0.4 GB
+   * - Collar 2
+     - 0:00:09, 0.3 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:35, 0.4 GB
+     - 0:00:14, 0.3 GB
+     - 0:00:36, 0.4 GB
+     - 0:03:11, 1.6 GB
+     - 0:00:19, 0.4 GB
+   * - Collar 3
+     - 0:00:17, 0.3 GB
+     - 0:00:39, 0.3 GB
+     - 0:01:06, 0.4 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:48, 0.4 GB
+     - 0:04:53, 2.4 GB
+     - 0:00:25, 0.4 GB
    * - Collar 4
      - 0:00:10, 0.3 GB
-     - 0:00:33, 0.3 GB
-     - 0:00:40, 0.4 GB
-     - 0:00:11, 0.3 GB
-     - 0:00:23, 0.4 GB
-     - 0:02:14, 1.2 GB
-     - 0:00:24, 0.4 GB
+     - 0:00:20, 0.3 GB
+     - 0:00:29, 0.4 GB
+     - 0:00:09, 0.3 GB
+     - 0:00:22, 0.4 GB
+     - 0:01:15, 1.2 GB
+     - 0:00:16, 0.4 GB
    * - Collar 5
-     - 0:00:12, 0.3 GB
-     - 0:00:21, 0.3 GB
-     - 0:00:38, 0.4 GB
-     - 0:00:10, 0.3 GB
-     - 0:00:43, 0.4 GB
-     - 0:07:47, 1.6 GB
-     - 0:00:45, 0.4 GB
+     - 0:00:09, 0.3 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:24, 0.4 GB
+     - 0:00:09, 0.3 GB
+     - 0:00:22, 0.4 GB
+     - 0:04:33, 3.4 GB
+     - 0:00:23, 0.4 GB
    * - Collar 6
      - 0:00:10, 0.3 GB
-     - 0:00:27, 0.3 GB
-     - 0:01:31, 0.4 GB
-     - 0:00:10, 0.3 GB
-     - 0:00:37, 0.4 GB
-     - 0:02:10, 1.3 GB
+     - 0:00:18, 0.3 GB
+     - 0:00:28, 0.4 GB
+     - 0:00:11, 0.3 GB
+     - 0:00:28, 0.4 GB
+     - 0:03:40, 1.3 GB
      - 0:00:19, 0.4 GB
    * - Collar 7
-     - 0:00:09, 0.3 GB
-     - 0:00:20, 0.3 GB
-     - 0:00:28, 0.4 GB
-     - 0:00:08, 0.3 GB
-     - 0:00:21, 0.4 GB
-     - 0:04:26, 1.6 GB
-     - 0:00:27, 0.4 GB
-   * - Collar 8
-     - 0:00:11, 0.3 GB
-     - 0:00:22, 0.3 GB
-     - 0:00:37, 0.4 GB
-     - 0:00:10, 0.4 GB
-     - 0:00:26, 0.4 GB
-     - 0:05:46, 1.6 GB
-     - 0:00:38, 0.4 GB
-   * - Collar 9
-     - 0:00:15, 0.3 GB
-     - 0:00:35, 0.3 GB
-     - 0:00:51, 0.4 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:46, 0.4 GB
-     - 0:02:26, 1.2 GB
-     - 0:00:28, 0.4 GB
-   * - Collar 10
      - 0:00:12, 0.3 GB
-     - 0:00:26, 0.3 GB
-     - 0:00:41, 0.4 GB
-     - 0:00:19, 0.3 GB
-     - 0:00:35, 0.4 GB
-     - 0:04:14, 1.4 GB
-     - 0:00:25, 0.4 GB
-   * - Collar 11
-     - 0:00:10, 0.3 GB
-     - 0:00:27, 0.3 GB
+     - 0:00:20, 0.3 GB
      - 0:00:38, 0.4 GB
-     - 0:00:18, 0.3 GB
+     - 0:00:10, 0.3 GB
+     - 0:00:33, 0.4 GB
+     - 0:08:41, 3.4 GB
+     - 0:00:30, 0.4 GB
+   * - Collar 8
+     - 0:00:10, 0.3 GB
+     - 0:00:21, 0.3 GB
+     - 0:00:36, 0.4 GB
+     - 0:00:14, 0.3 GB
      - 0:00:43, 0.4 GB
-     - 0:04:52, 3.2 GB
-     - 0:00:22, 0.4 GB
+     - 0:07:38, 1.6 GB
+     - 0:00:27, 0.4 GB
+   * - Collar 9
+     - 0:00:08, 0.3 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:21, 0.4 GB
+     - 0:00:08, 0.3 GB
+     - 0:00:16, 0.4 GB
+     - 0:01:29, 1.2 GB
+     - 0:00:20, 0.4 GB
+   * - Collar 10
+     - 0:00:13, 0.3 GB
+     - 0:00:18, 0.3 GB
+     - 0:00:24, 0.4 GB
+     - 0:00:09, 0.3 GB
+     - 0:00:21, 0.4 GB
+     - 0:03:32, 1.5 GB
+     - 0:00:17, 0.4 GB
+   * - Collar 11
+     - 0:00:08, 0.3 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:24, 0.4 GB
+     - 0:00:10, 0.3 GB
+     - 0:00:38, 0.4 GB
+     - 0:05:57, 1.5 GB
+     - 0:00:18, 0.4 GB
    * - Collar 12
      - 0:00:08, 0.3 GB
-     - 0:00:19, 0.3 GB
-     - 0:00:31, 0.4 GB
-     - 0:00:09, 0.3 GB
-     - 0:00:22, 0.4 GB
-     - 0:02:23, 1.3 GB
-     - 0:00:19, 0.4 GB
-   * - Collar 13
-     - 0:00:09, 0.3 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:30, 0.4 GB
+     - 0:00:18, 0.3 GB
+     - 0:00:28, 0.4 GB
      - 0:00:10, 0.3 GB
-     - 0:00:29, 0.4 GB
-     - 0:03:24, 1.6 GB
-     - 0:00:18, 0.4 GB
+     - 0:00:22, 0.4 GB
+     - 0:02:42, 1.3 GB
+     - 0:00:17, 0.4 GB
+   * - Collar 13
+     - 0:00:08, 0.3 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:24, 0.4 GB
+     - 0:00:10, 0.3 GB
+     - 0:00:22, 0.4 GB
+     - 0:02:54, 1.6 GB
+     - 0:00:19, 0.4 GB
    * - Collar 14
      - 0:00:07, 0.3 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:40, 0.4 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:23, 0.4 GB
-     - 0:01:44, 1.2 GB
-     - 0:00:25, 0.4 GB
+     - 0:00:16, 0.3 GB
+     - 0:00:21, 0.4 GB
+     - 0:00:08, 0.3 GB
+     - 0:00:18, 0.4 GB
+     - 0:01:21, 1.2 GB
+     - 0:00:20, 0.4 GB
    * - Collar 15
-     - 0:00:13, 0.3 GB
-     - 0:00:25, 0.3 GB
-     - 0:00:42, 0.4 GB
-     - 0:00:13, 0.3 GB
-     - 0:00:40, 0.4 GB
-     - 0:06:28, 1.4 GB
-     - 0:00:53, 0.4 GB
+     - 0:00:09, 0.3 GB
+     - 0:00:21, 0.3 GB
+     - 0:01:03, 0.4 GB
+     - 0:00:22, 0.3 GB
+     - 0:01:09, 0.4 GB
+     - 0:04:01, 1.6 GB
+     - 0:00:26, 0.4 GB
 

@@ -82,8 +82,8 @@ ifneq ($(HMB_HOLD_MARGIN_$(HMB_UNIT)),)
 endif
 
 # RA2's path from its fault state inputs to fault_take has 250 ps between the
-# two connection budgets, and the routed unit missed it by 29.5 ps with a
-# setup repair aimed at zero slack, so its repairs aim 50 ps higher.
+# two connection budgets. Its repairs aim 50 ps above zero slack, which did
+# not change the 29.5 ps that the routed unit misses.
 HMB_SETUP_MARGIN_ra2 = 50
 
 ifneq ($(HMB_SETUP_MARGIN_$(HMB_UNIT)),)

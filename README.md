@@ -8,16 +8,21 @@ while the march runs, searches the remaining faults exhaustively in a shared
 RA2 solver, keeps the repair in a repair register file and shifts it into the
 collars over four serial chains with a CRC check.
 
-This tree is release 1.0 of Haast-MBISR. Its ID register reads 0x484D4210
+This tree is release 1.0 of Haast-MBISR with the fixes of design review
+R-49 to R-51, and it is not a release itself while RA2's setup miss and the
+gate-level failure of `make gls-generic` stand in the known issues. Its ID register reads 0x484D4210
 and its TAP IDCODE 0x1484D001 (interface specification 4.2 and 16.1). It
 holds the RTL of every feature listed below, the interface specification and
 design notes in `doc/`, the register header `sw/hmb_regs.h`, the testbench
 with its reference model, and the synthesis and layout scripts. Lint,
 elaboration, the formal proofs, the regression with coverage and the mutant
 rows with a kill on record ran on this tree in CI. The pnr build's
-synthesis and the gate-level tests ran on its RTL, and every unit of the pnr build was
-laid out on its RTL (Place and Route below), with every net routed, no DRC
-violation and no negative slack at either corner. The full build's
+synthesis, `make gls` and `make gls-xcheck` ran on its RTL, and
+`make gls-generic` fails on it (known issues). Every unit of the pnr build was
+laid out on its RTL (Place and Route below), with every net routed and no
+DRC violation. Every unit but RA2 has no negative slack at either corner,
+and RA2 misses setup at the slow corner by 29.5 ps on one port-to-port path
+(known issues). The full build's
 synthesis, `make test-load` and `make soak` ran on the RTL of commit
 1b6b6a3, which differs from this
 tree's in the ABORT handling of the scheduler and RA2 and in the spare order
@@ -153,14 +158,15 @@ commands are listed below.
 ## Measured Results
 
 The figures below were measured by the make target named in each row, on
-the test build unless stated otherwise. The `make test` figures come from
-the test items named in each row, run on this tree's RTL with two job slots.
-The RA bench case `report_latency` runs in the item `test_ra_bench[maps]`.
-The rest of `make test` was not run for these figures, and `make nrr` was run
-in full on this tree. `make test-load` passed on this tree's RTL (5 passed in
-626 s with two jobs, the sweep model build included, beside the full build's
-synthesis), and its first FUSE_PROG pulse and March C pair figures come from
-that run.
+the test build unless stated otherwise. The top-level `make test` items of
+the March C and RA2 rows (`test_top`, `test_stress`) were run again on this
+tree's RTL with two job slots and gave the figures below. The RA bench case
+`report_latency` (in the item `test_ra_bench[maps]`), `make nrr`, the
+power-on load items, the register port wait items and `make test-load` gave
+their figures on the RTL of commit 1b6b6a3, and on this tree the CI run of
+`make test` checked each of their bounds. `make test-load` passed there
+(5 passed in 626 s with two jobs), and its first FUSE_PROG pulse and March C
+pair figures come from that run.
 
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
@@ -378,11 +384,19 @@ each unit's worst path from an input to an output at both corners, or none
 where the unit has no such path.
 
 Every unit in the table below was laid out on this tree's RTL, SDC and flow
-configuration. HMB_LAYOUT_CORES_TEXT
+configuration. The units ran side by side on the machine's eight CPUs
+(`doc/physical.rst`, section 6). For every unit laid out before the last RTL
+change of the tree, the checksum and cell count of its layout's synthesis
+netlist equal the line that `make pnr-netlists` gave on the final tree. The
+test bus and RA2 were laid out twice. The test bus missed hold at the fast
+corner by 0.1 ps with the 10 ps hold repair margin and passed with 20 ps.
+RA2 missed setup by 29.5 ps on its path from `fault_state` to `fault_take`
+with the setup repair aimed at zero slack and again with it aimed at 50 ps,
+and the table gives the second run.
 
 Every unit below reached the end of the flow in `make pnr` (figures from
-`syn/pnr_report.py`) with every net routed, no router DRC violation and no
-negative setup or hold slack at either corner.
+`syn/pnr_report.py`) with every net routed and no router DRC violation.
+Every unit but RA2 has no negative setup or hold slack at either corner.
 The SDC sets no clock uncertainty, input transition, driving cell or output
 load, so these slacks carry no margin for jitter or on-chip variation
 (`doc/physical.rst`, section 3.2).
@@ -393,7 +407,7 @@ step are in `doc/physical.rst`, section 6.
 | Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Worst port-to-port path, slow | Worst port-to-port path, fast | Utilization | Instances | Run time, peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | RA1 slice 0 | 29,278, 0 | 0 | +187.3 ps, 0.0 | +0.5 ps, 0.0 | none | none | 42.4% | 29,469 | 1:13:42, 10.7 GB |
-HMB_ROW_RA2
+| RA2 | 23,668, 0 | 0 | -29.5 ps, -40.6 | +5.7 ps, 0.0 | -29.5 ps, `fault_state[882]` to `fault_take[1]` | +121.6 ps, `fault_state[882]` to `fault_take[1]` | 31.0% | 22,620 | 0:22:33, 9.9 GB |
 | sequencer, generators | 28,024, 0 | 0 | +34.7 ps, 0.0 | +8.3 ps, 0.0 | none | none | 42.0% | 27,883 | 0:43:20, 10.1 GB |
 | test bus | 8,989, 0 | 0 | +430.2 ps, 0.0 | +9.9 ps, 0.0 | none | none | 24.3% | 8,741 | 0:29:01, 4.8 GB |
 | scheduler | 9,213, 0 | 0 | +77.3 ps, 0.0 | +3.7 ps, 0.0 | +347.8 ps, `run_budget[5]` to `rrf_req` | +659.4 ps, `run_budget[5]` to `rrf_req` | 45.0% | 9,061 | 0:20:07, 3.0 GB |
@@ -449,9 +463,13 @@ and traced it through the ports of the APB and register file modules to
 that flop (`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away), so the target
 succeeded in 26 s (14 s to build, 13 s to simulate).
 
-`make gls-generic` passed the same test, with the same cycle counts, on a
-flat netlist of Yosys gates in 307 s (229 s for the netlist, 27 s to build,
-50 s to simulate).
+`make gls-generic` fails on this tree. On the flat netlist of Yosys gates,
+collar 0's repair image turns X during the chain reload of the REPAIR, and
+`mem_spare_row_en` of collar 0 is unknown from cycle 1,234 after reset. The
+same target passed on commit 2ed996a, which has the spare order change
+alone, and on commit 7a3085b, which has the scheduler half of the ABORT fix
+alone. It fails on commit ee48f64, which joins both with RA2's abort flag of
+commit 410ac1e (known issues).
 
 ## Known Issues
 
@@ -459,7 +477,8 @@ Each line gives an open item and its reason. A failing test case is listed
 in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
-- The RA1 slices, RA2 and the sequencer need 9.7 to 12.0 GB in detailed routing with 8 router threads (`make pnr`), so on a 24 GB machine each must be routed alone, beside no other job of more than a few GB.
+- RA2 misses setup at the slow corner by 29.5 ps (TNS -40.6 ps) in `make pnr PNR_UNIT=ra2`, on its path from `fault_state` to `fault_take`, in both of its layout runs. The SDC gives that port-to-port path no budget of its own, so it has the 250 ps between the arrival of RA1's fault state (760 ps into RA2) and the arrival that RA1's `take` input allows (1,010 ps). Giving `fault_take` the arrival of the slot release chain would move 250 ps of RA1's `take` share to RA2, and RA1 would then have to be laid out again. This blocks a release.
+- The RA1 slices, RA2 and the sequencer need 8.7 to 10.7 GB in detailed routing with 4 to 8 router threads (`make pnr`). RA2's first run on three threads was killed for lack of memory beside tests and the CI run, so each of these units must be routed beside no other job of more than a few GB.
 - CI on two CPUs took 2,931 s on an earlier tree (49 minutes, Verification Results) and was not run on two CPUs on this tree. An 8-CPU machine of another kind ran an earlier tree's regression about half as fast, so on two CPUs of that kind the run would come close to the 90-minute limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
@@ -473,6 +492,7 @@ an expected failure. No case is listed in this tree.
 - The timing between layout units rests on the SDC's connection budgets (Place and Route). No timing run of the assembled layout was made, so the 60 ps margin of every connection for the wire between two units and up to 40 ps of skew between their clock trees, and the balancing of the top-level clock tree to that skew, are assumptions of the budgets that no run has checked.
 - Several units meet their budgets with little slack, with no margin for jitter or on-chip variation in the SDC: setup +6.8 ps in the distribution, +14.7 ps in the access unit, +27.1 ps in the repair register file and +34.7 ps in the sequencer, and hold under +5 ps at the fast corner in RA1 slice 0, the scheduler, the access unit, the fuse controller and collars 2, 11 and 15 (`make pnr`).
 - The test bus reached hold at the fast corner only with a hold repair margin of 20 ps (`syn/pnr/config.mk`). With the 10 ps margin of the other units the routed unit took a later reference pin than its last repair and missed hold on one output by 0.1 ps.
+- `make gls-generic` fails on this tree with an unknown `mem_spare_row_en` of collar 0 from cycle 1,234 after reset, in the chain reload of the REPAIR (Gate-Level Test). It passed on commits 2ed996a and 7a3085b and fails from commit ee48f64, which adds RA2's abort flag (commit 410ac1e). `make gls` on the mapped netlist of the same RTL passes with every checked output known, and the RTL regression passes, so the X may come from the generic gates' handling of an unknown value rather than from the design, but the cause has not been found.
 - Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
 - In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full` on an earlier tree with this test bus RTL, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
 - Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area in the synthesis step of `make pnr`. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
