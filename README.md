@@ -180,7 +180,8 @@ pair figures come from that run.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone of this tree
-(commit d910b41, whose RTL, tests and scripts are this tree's) with an empty
+(commit d910b41, which differs from this tree only in documents and the
+layout configuration `syn/pnr/config.mk`) with an empty
 HOME, on the eight CPUs of an 8-core machine that also ran the layout of RA2
 on four cores and shorter test runs for part of the time.
 
