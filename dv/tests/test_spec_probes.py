@@ -4,6 +4,7 @@
 
 import pathlib
 import sys
+from types import SimpleNamespace
 
 import cocotb
 import pytest
@@ -1133,6 +1134,39 @@ async def retest_errors(env, cid, program, faults, repair):
     return failures
 
 
+async def keep_word_abort(dut, faults_of, gap):
+    """Powers up, loads collar 2's start word, the faults that faults_of
+    gives for it and March C, and ends a REPAIR of collar 2 alone with an
+    ABORT completing in t0 + gap. Returns the environment and the run."""
+    env = await powered(dut)
+    pins = Pins(env)
+    desc = env.descs[KEEP_COLLAR]
+    program = program_of("march_c")
+    start = abort_start(env.descs, [KEEP_COLLAR])
+    run = SimpleNamespace(program=program, desc=desc, faults=faults_of(desc), start=start,
+                          repair=start[KEEP_COLLAR].repair(desc), plan=expand(program, desc))
+    await env.clear_faults()
+    await env.load_faults(KEEP_COLLAR, run.faults)
+    await env.load_program(program)
+    run.t0, run.abort, _ = await aborted_repair(env, pins, start, [KEEP_COLLAR],
+                                                [KEEP_COLLAR], gap)
+    run.seen = env.ops[KEEP_COLLAR]
+    run.first = first_fail_index(desc, program, run.faults, run.repair)
+    return env, run
+
+
+async def keep_word_errors(env, run):
+    """The OPs issued against the plan, the word and images after the ABORT,
+    and a TEST that must show both start spares at the SRAM port."""
+    errors = scoreboard.prefix_errors(KEEP_COLLAR, run.desc, run.plan, run.seen, env.dw,
+                                      run.repair, "REPAIR march")[:3]
+    file_errors, _ = await abort_file_errors(env, run.start, [KEEP_COLLAR],
+                                             "ABORT in t0 + %d" % (run.abort - run.t0), set())
+    errors += file_errors
+    errors += await retest_errors(env, KEEP_COLLAR, run.program, run.faults, run.repair)
+    return errors
+
+
 @cocotb.test(timeout_time=WATCHDOG_US, timeout_unit="us")
 async def abort_keeps_unrepaired_word(dut):
     """REPAIR of collar 2 from a word with two fresh spares, ended by an
@@ -1141,37 +1175,17 @@ async def abort_keeps_unrepaired_word(dut):
     spares and fresh flags, and the chains still hold them (interface 5.5).
     A TEST then shows spare row 0 on row 5 and spare IO 0 on IO 26 at the
     SRAM port (9.2, 9.3)."""
-    env = await powered(dut)
-    pins = Pins(env)
+    env, run = await keep_word_abort(dut, keep_faults, KEEP_ABORT)
     failures = []
-    program = program_of("march_c")
-    desc = env.descs[KEEP_COLLAR]
-    faults = keep_faults(desc)
-    start = abort_start(env.descs, [KEEP_COLLAR])
-    repair = start[KEEP_COLLAR].repair(desc)
-    plan = expand(program, desc)
-    await env.clear_faults()
-    await env.load_faults(KEEP_COLLAR, faults)
-    await env.load_program(program)
-    t0, abort, _ = await aborted_repair(env, pins, start, [KEEP_COLLAR], [KEEP_COLLAR],
-                                        KEEP_ABORT)
 
     # the ABORT cut the march before its first failing read
-    seen = env.ops[KEEP_COLLAR]
-    first = first_fail_index(desc, program, faults, repair)
-    if not seen or len(seen) > first:
+    if not run.seen or len(run.seen) > run.first:
         failures.append("collar %d issued %d OPs before the ABORT, the first failing read "
-                        "is OP %d" % (KEEP_COLLAR, len(seen), first))
-    failures += scoreboard.prefix_errors(KEEP_COLLAR, desc, plan, seen, env.dw, repair,
-                                         "REPAIR march")[:3]
-    errors, _ = await abort_file_errors(env, start, [KEEP_COLLAR],
-                                        "ABORT in t0 + %d" % (abort - t0), set())
-    failures += errors
-    env.log.info("ABORT in t0 + %d after %d OPs of collar %d", abort - t0, len(seen),
-                 KEEP_COLLAR)
+                        "is OP %d" % (KEEP_COLLAR, len(run.seen), run.first))
+    env.log.info("ABORT in t0 + %d after %d OPs of collar %d", run.abort - run.t0,
+                 len(run.seen), KEEP_COLLAR)
 
-    # both spares at the SRAM port
-    failures += await retest_errors(env, KEEP_COLLAR, program, faults, repair)
+    failures += await keep_word_errors(env, run)
     assert not failures, "\n".join(failures[:30])
     await env.clear_faults()
     await final_checks(env)
@@ -1186,39 +1200,22 @@ async def abort_after_failing_read(dut):
     so the command writes no spare for the memory. It is NOT_TESTED and
     keeps its spares and fresh flags, and the chains still hold them
     (interface 5.5). A TEST then shows both spares at the SRAM port."""
-    env = await powered(dut)
-    pins = Pins(env)
+    env, run = await keep_word_abort(dut, early_faults, EARLY_ABORT)
     failures = []
-    program = program_of("march_c")
-    desc = env.descs[KEEP_COLLAR]
-    faults = early_faults(desc)
-    start = abort_start(env.descs, [KEEP_COLLAR])
-    repair = start[KEEP_COLLAR].repair(desc)
-    plan = expand(program, desc)
-    await env.clear_faults()
-    await env.load_faults(KEEP_COLLAR, faults)
-    await env.load_program(program)
-    t0, abort, _ = await aborted_repair(env, pins, start, [KEEP_COLLAR], [KEEP_COLLAR],
-                                        EARLY_ABORT)
 
     # the first failing read before the ABORT, the march cut
-    seen = env.ops[KEEP_COLLAR]
-    first = first_fail_index(desc, program, faults, repair)
-    failing = seen[first].cycle - t0 if len(seen) > first else None
-    if failing is None or failing + ROUND_TRIP > abort - t0 or len(seen) >= len(plan):
+    seen = run.seen
+    failing = seen[run.first].cycle - run.t0 if len(seen) > run.first else None
+    if (failing is None or failing + ROUND_TRIP > run.abort - run.t0
+            or len(seen) >= len(run.plan)):
         failures.append("collar %d issued %d of %d OPs, the first failing read is OP %d "
                         "(in t0 + %s), ABORT in t0 + %d" % (
-                            KEEP_COLLAR, len(seen), len(plan), first, failing, abort - t0))
-    failures += scoreboard.prefix_errors(KEEP_COLLAR, desc, plan, seen, env.dw, repair,
-                                         "REPAIR march")[:3]
-    errors, _ = await abort_file_errors(env, start, [KEEP_COLLAR],
-                                        "ABORT in t0 + %d" % (abort - t0), set())
-    failures += errors
+                            KEEP_COLLAR, len(seen), len(run.plan), run.first, failing,
+                            run.abort - run.t0))
     env.log.info("ABORT in t0 + %d after %d OPs of collar %d, first failing read in t0 + %s",
-                 abort - t0, len(seen), KEEP_COLLAR, failing)
+                 run.abort - run.t0, len(seen), KEEP_COLLAR, failing)
 
-    # both spares at the SRAM port
-    failures += await retest_errors(env, KEEP_COLLAR, program, faults, repair)
+    failures += await keep_word_errors(env, run)
     assert not failures, "\n".join(failures[:30])
     await env.clear_faults()
     await final_checks(env)
