@@ -180,8 +180,9 @@ pair figures come from that run.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone of this tree
-(commit d910b41, which differs from this tree only in documents and the
-layout configuration `syn/pnr/config.mk`) with an empty
+(commit d910b41, which differs from this tree in documents, the layout
+configuration `syn/pnr/config.mk` and a shared set-up of two probes in
+`dv/tests/test_spec_probes.py`, whose 16 cases pass on this tree) with an empty
 HOME, on the eight CPUs of an 8-core machine that also ran the layout of RA2
 on four cores and shorter test runs for part of the time.
 
