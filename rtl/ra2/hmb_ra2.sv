@@ -67,7 +67,9 @@ module hmb_ra2
   logic         [    VER_W-1:0] taken_version [NUM_SLOTS];
   run_mode_e                    slot_mode     [NUM_SLOTS];
   logic         [ COLLAR_W-1:0] slot_mem      [NUM_SLOTS];
+  logic         [NUM_SLOTS-1:0] version_new;
   logic         [NUM_SLOTS-1:0] request;
+  logic         [NUM_SLOTS-1:0] request_q;
   logic         [NUM_SLOTS-1:0] grant;
   logic         [NUM_SLOTS-1:0] state_final;
   logic         [NUM_SLOTS-1:0] start_vec;
@@ -85,11 +87,24 @@ module hmb_ra2
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       start_vec[s]   = slot.start[s];
       state_final[s] = fault.state[s].final_state;
-      request[s]     = slot_active[s] && (fault.state[s].version != taken_version[s]);
+      version_new[s] = fault.state[s].version != taken_version[s];
+      request[s]     = slot_active[s] && version_new[s];
     end
   end
 
-  assign take_en = solve_free && (|request);
+  // The round robin serves the requests of the cycle before, so that take
+  // leaves from flops and no path runs from the fault state to take. A slot
+  // taken in that cycle holds the version it published then, and a newer one
+  // requests in the next cycle. The state copied is the one of the take cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      request_q <= '0;
+    end else begin
+      request_q <= (start_vec | slot_active) & ~take_vec & version_new;
+    end
+  end
+
+  assign take_en = solve_free && (|request_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -139,9 +154,9 @@ module hmb_ra2
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
       after_last[s] = (SLOT_IDX_W'(s) > last_slot);
     end
-    request_after = request & after_last;
+    request_after = request_q & after_last;
     grant_after   = request_after & ~(request_after - 1'b1);
-    grant_any     = request & ~(request - 1'b1);
+    grant_any     = request_q & ~(request_q - 1'b1);
     grant         = (|request_after) ? grant_after : grant_any;
     grant_index   = '0;
     for (int unsigned s = 0; s < NUM_SLOTS; s++) begin
