@@ -209,7 +209,17 @@ set arrival_of [dict create \
 set unit_in_max  [dict create]
 set unit_out_max [dict create]
 
+# A layout wrapper is timed against its neighbours, so it must be listed and
+# must have the clock.
 set design [current_design]
+if { [string match hmb_pnr_* $design] } {
+  if { ![dict exists $unit_ports $design] } {
+    error "hmb: layout wrapper $design has no entry in unit_ports"
+  }
+  if { [lsearch -exact $clocks clk] < 0 } {
+    error "hmb: layout wrapper $design has no clk port"
+  }
+}
 if { [lsearch -exact $clocks clk] >= 0 && [dict exists $unit_ports $design] } {
   dict for {name kind} [dict get $unit_ports $design] {
     set arrival [dict get $arrival_of $kind]
@@ -269,11 +279,17 @@ set budget_logic   500
 set budget_grant   450
 set budget_collar  700
 
+# The largest delay of the named ports, each taken from the unit table or
+# else from the delay of a port that leaves hmb_top
 proc hmb_port_delay { table default names } {
-  set delay $default
+  set delay {}
   foreach name $names {
+    set port_delay $default
     if { [dict exists $table $name] } {
-      set delay [expr { max($delay, [dict get $table $name]) }]
+      set port_delay [dict get $table $name]
+    }
+    if { $delay eq {} || $port_delay > $delay } {
+      set delay $port_delay
     }
   }
   return $delay

@@ -6,7 +6,9 @@ PNR_COLLARS := $(addprefix collar_,$(shell seq 0 15))
 PNR_UNITS   := ra1_0 ra2 tbus sched $(PNR_COLLARS) flog ra1_1 seq rrf rdist fuse access
 PNR_UNIT  ?= $(PNR_UNITS)
 PNR_DIR   := $(BUILD_DIR)/pnr
-PNR_CORES ?= 3
+# Eight threads bring the RA1 slices to about an hour each, with a peak of
+# about 12 GB in detailed routing, since the units run one after another.
+PNR_CORES ?= 8
 
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/pnr/config.mk \
@@ -21,6 +23,8 @@ PNR_WRAPPERS = $(sort $(basename $(notdir $(wildcard syn/pnr/hmb_pnr_*.sv))))
 .PHONY: pnr pnr-report pnr-lint $(addprefix pnr-,$(PNR_UNITS))
 
 # Units run one after another, and the table covers every unit asked for.
+# Each unit starts from an empty folder, so that no result, saved budget or
+# signoff of an earlier run is taken up again.
 pnr:
 	@status=0; \
 	for unit in $(PNR_UNIT); do \
@@ -34,6 +38,7 @@ pnr-report:
 
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@test -n "$(FLOW_HOME)" || (echo "FLOW_HOME must name the OpenROAD flow"; exit 1)
+	@rm -rf $(PNR_OUT) $(foreach kind,results logs objects reports,$(PNR_DIR)/$(kind)/asap7/hmb_pnr_$*)
 	@mkdir -p $(PNR_OUT)
 	@echo "pnr $*: layout"
 	@TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_OUT)/flow.log 2>&1 \

@@ -5,6 +5,7 @@
 
 import argparse
 import json
+import math
 import re
 import sys
 from collections import namedtuple
@@ -49,6 +50,7 @@ STAGES = [
 ]
 
 SIGNOFF_KEYS = [
+    "timing_checks",
     "nets_routed",
     "nets_unrouted",
     "std_cells",
@@ -71,6 +73,7 @@ ELAPSED = re.compile(
     r"Peak memory: (\d+)KB\.$"
 )
 DRC_KEY = "detailedroute__route__drc_errors"
+SLACK_LIMIT = 1.0e6
 PORT_KEYS = ["port_setup_WC", "port_setup_BC"]
 
 
@@ -100,10 +103,7 @@ def read_signoff(path):
             continue
         if len(fields) != 2 or fields[0] not in SIGNOFF_KEYS or fields[0] in values:
             raise ReportError(f"{path}:{number}: unparsed line '{line}'")
-        try:
-            values[fields[0]] = float(fields[1])
-        except ValueError as error:
-            raise ReportError(f"{path}:{number}: unparsed value '{line}'") from error
+        values[fields[0]] = read_number(path, number, line, fields[1])
     if not ended:
         raise ReportError(f"{path}: no end marker")
     missing = [key for key in SIGNOFF_KEYS + PORT_KEYS if key not in values]
@@ -112,16 +112,30 @@ def read_signoff(path):
     return values
 
 
+def read_number(path, number, line, text):
+    """A finite figure. A slack beyond SLACK_LIMIT is the no-path value of the
+    timer, which an unconstrained unit gives."""
+    try:
+        value = float(text)
+    except ValueError as error:
+        raise ReportError(f"{path}:{number}: unparsed value '{line}'") from error
+    if not math.isfinite(value) or abs(value) > SLACK_LIMIT:
+        raise ReportError(f"{path}:{number}: value out of range '{line}'")
+    return value
+
+
+def negative(value):
+    """Below zero, counting a slack that rounds to -0.000."""
+    return value < 0 or math.copysign(1.0, value) < 0
+
+
 def read_port_path(path, number, line, fields):
     """Worst input-to-output path as (slack, from, to), or None without one."""
     if fields == ["none"]:
         return None
     if len(fields) != 3:
         raise ReportError(f"{path}:{number}: unparsed line '{line}'")
-    try:
-        return (float(fields[0]), fields[1], fields[2])
-    except ValueError as error:
-        raise ReportError(f"{path}:{number}: unparsed value '{line}'") from error
+    return (read_number(path, number, line, fields[0]), fields[1], fields[2])
 
 
 StageTime = namedtuple("StageTime", "seconds cpu_seconds peak_kb")
@@ -195,11 +209,14 @@ def read_unit(work, unit, times):
     row["drc"] = read_drc(log_dir, report_dir)
     row["seconds"] = sum(stage.seconds for stage in times.values())
     row["peak_kb"] = max(stage.peak_kb for stage in times.values())
+    slacks = [row[f"{check}_wns_{corner}"] for check in ("setup", "hold") for corner in ("WC", "BC")]
+    slacks += [row[key][0] for key in PORT_KEYS if row[key] is not None]
     row["passed"] = (
-        row["nets_unrouted"] == 0
+        row["timing_checks"] == 0
+        and row["nets_routed"] > 0
+        and row["nets_unrouted"] == 0
         and row["drc"] == 0
-        and min(row[f"{check}_wns_{corner}"] for check in ("setup", "hold") for corner in ("WC", "BC"))
-        >= 0
+        and not any(negative(slack) for slack in slacks)
     )
     return row
 
@@ -212,6 +229,7 @@ HEADER = [
     "Nets routed",
     "Unrouted",
     "DRC",
+    "Timing checks",
     "Setup WNS WC (ps)",
     "Setup TNS WC (ps)",
     "Hold WNS BC (ps)",
@@ -248,6 +266,7 @@ def format_row(unit, row):
         f"{int(row['nets_routed']):,}",
         f"{int(row['nets_unrouted']):,}",
         f"{row['drc']:,}",
+        f"{int(row['timing_checks']):,}",
         f"{row['setup_wns_WC']:+,.1f}",
         f"{row['setup_tns_WC']:,.1f}",
         f"{row['hold_wns_BC']:+,.1f}",

@@ -30,12 +30,13 @@ hmb_reference_ports
 # -----------------------------------------------------------------------------
 # Route completeness
 # -----------------------------------------------------------------------------
-# A signal net with two or more pins and no wire is unrouted.
+# A signal or clock net with two or more pins and no wire is unrouted. The
+# power nets are left to the grid.
 set block [ord::get_db_block]
 set routed 0
 set unrouted 0
 foreach net [$block getNets] {
-  if { [$net getSigType] != "SIGNAL" } {
+  if { [$net getSigType] in {POWER GROUND} } {
     continue
   }
   set pins [expr { [llength [$net getITerms]] + [llength [$net getBTerms]] }]
@@ -76,7 +77,13 @@ set core_area [expr { [ord::dbu_to_microns [$core dx]] * [ord::dbu_to_microns [$
 # -----------------------------------------------------------------------------
 # Timing
 # -----------------------------------------------------------------------------
+# Unconstrained endpoints, ports without a delay, clockless registers,
+# combinational loops and the other checks of check_setup
+set timing_checks [llength [sta::check_timing_cmd 1 1 1 1 1 1 1]]
+check_setup -verbose
+
 set handle [open $report w]
+puts $handle "timing_checks $timing_checks"
 puts $handle "nets_routed $routed"
 puts $handle "nets_unrouted $unrouted"
 puts $handle "std_cells $std_cells"
@@ -87,8 +94,8 @@ foreach corner {WC BC} {
   foreach {check min_max} {setup -max hold -min} {
     set wns [sta::worst_slack $min_max -corner $corner]
     set tns [sta::total_negative_slack $min_max -corner $corner]
-    puts $handle "${check}_wns_$corner [format %.1f $wns]"
-    puts $handle "${check}_tns_$corner [format %.1f $tns]"
+    puts $handle "${check}_wns_$corner [format %.3f $wns]"
+    puts $handle "${check}_tns_$corner [format %.3f $tns]"
   }
 }
 
@@ -108,7 +115,7 @@ foreach corner {WC BC} {
     puts $handle "port_setup_$corner none"
   } else {
     lassign $worst slack from to
-    puts $handle "port_setup_$corner [format %.1f $slack] $from $to"
+    puts $handle "port_setup_$corner [format %.3f $slack] $from $to"
   }
 }
 puts $handle "end"
