@@ -488,10 +488,14 @@ count the bit paths of all 15 collar modules.
      - 21
      - Removed. CTRL.ABORT_STOP passes a flop in the scheduler.
 
-The routed RA2 unit also has a path from ``fault_state`` to ``fault_take``,
-which this list, taken on an earlier netlist, lacks and the SDC gives no
-budget of its own. It fails setup by 29.5 ps at the slow corner (README,
-known issues).
+The list above was taken on an earlier netlist. RA2 then also had a path
+from the version bits of ``fault_state`` through the version compare and the
+round robin to ``fault_take``, with no budget of its own in the SDC, and its
+layout missed setup on it by 29.5 ps at the slow corner. The round robin now
+serves the requests of the cycle before from a register (``doc/ra2.rst``,
+section 3.1), so ``fault_take`` leaves RA2 from flops, and of the paths from
+``fault_state`` to ``slot_released`` only the final-state bit of each slot
+remains.
 
 The test bus, fail log, distribution and TAP have no such path, and neither
 have the sequencer and the register file once the readback is registered.
@@ -959,9 +963,10 @@ memory before and after. The unit was laid out with both cuts (section 6).
      -
      - 283 cycles
 
-The area dropped by 30% and the flops by 43%. The worst path of every run is
-the state version at the input to ``fault_take``, which the cuts do not
-touch. The worst register-to-register path moved from the class stage to
+The area dropped by 30% and the flops by 43%. The worst path of every run was
+the state version at the input to ``fault_take``, which the cuts did not
+touch and which the registered request of section 3.5 later removed. These
+runs were not repeated after that change. The worst register-to-register path moved from the class stage to
 the replay step of the emitter.
 
 4.6 Timing step run time

@@ -63,10 +63,14 @@ The ports are listed below.
 
 A slot becomes active with ``slot.start``, which also captures its memory ID
 and run mode. An active slot requests service while the version of its state
-differs from the last version taken from it. The solver takes a state when
-its copy is free, which is when it is idle or in the cycle the previous job
-leaves the copy. In that cycle it pulses ``fault.take`` for the granted slot,
-copies the state and records its version. When the state has ``final_state``
+differs from the last version taken from it. The requests are registered, so
+a new version is requested from the cycle after it is published, and the
+request of a slot taken in that cycle is cleared. The solver takes a state
+when its copy is free, which is when it is idle or in the cycle the previous
+job leaves the copy. In that cycle it pulses ``fault.take`` for the granted
+slot, copies the state the slot publishes in that cycle and records its
+version. Because the grant depends on registers alone, ``fault.take`` leaves
+RA2 from flops and no path runs from ``fault.state`` to ``fault.take``. When the state has ``final_state``
 set, ``slot.released`` is pulsed in the same cycle and the slot becomes
 inactive until its next start. The copy carries the memory ID and run mode
 with it, so the scheduler can start the next memory on the slot while the
@@ -234,8 +238,9 @@ The main registers are listed below.
      - Bits
      - Content
    * - Slot table
-     - 8 x 19
-     - Active flag, last version taken, memory ID and run mode per slot.
+     - 8 x 20
+     - Active flag, request, last version taken, memory ID and run mode per
+       slot.
    * - State copy
      - 745
      - Cells, must-repair lines, spares left and flags of the job, with the
