@@ -72,22 +72,15 @@ export SKIP_REPORT_METRICS = 1
 # -----------------------------------------------------------------------------
 export HOLD_SLACK_MARGIN ?= 10
 
-# The test bus outputs are mostly flop outputs with a hold buffer each, and
-# the routed unit took a later reference pin than its last repair did, which
-# left one output 0.1 ps short of hold with the 10 ps margin.
+# The test bus and RA2 outputs are mostly flop outputs with a hold buffer
+# each. In both units the routed clock tree gave a later reference pin than
+# the last repair saw, which left one output 0.1 ps (test bus) and 0.6 ps
+# (RA2, rrf_we) short of hold with the 10 ps margin.
 HMB_HOLD_MARGIN_tbus = 20
+HMB_HOLD_MARGIN_ra2  = 20
 
 ifneq ($(HMB_HOLD_MARGIN_$(HMB_UNIT)),)
   export HOLD_SLACK_MARGIN = $(HMB_HOLD_MARGIN_$(HMB_UNIT))
-endif
-
-# RA2's path from its fault state inputs to fault_take has 250 ps between the
-# two connection budgets. Its repairs aim 50 ps above zero slack, which did
-# not change the 29.5 ps that the routed unit misses.
-HMB_SETUP_MARGIN_ra2 = 50
-
-ifneq ($(HMB_SETUP_MARGIN_$(HMB_UNIT)),)
-  export SETUP_SLACK_MARGIN = $(HMB_SETUP_MARGIN_$(HMB_UNIT))
 endif
 
 # Before each repair after the clock tree, hold.tcl takes the input delays
