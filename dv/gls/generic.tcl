@@ -27,10 +27,16 @@ yosys hierarchy -check -top hmb_top
 # even where both data inputs agree. Enables and synchronous resets are
 # therefore moved into logic, and every mux is mapped to simple gates, so
 # that this netlist spreads X as the flow netlist does.
+#
+# ABC maps the logic before the enables and resets are moved, and their
+# muxes are then built from AND and OR gates. Given a flop's own output
+# beside the data, ABC may rebuild the load of a known value as q & ~q, which
+# stays X in simulation when the flop has never been loaded.
 yosys synth -flatten -top hmb_top -noabc
-yosys dfflegalize -cell {$_DFF_?_} x -cell {$_DFF_???_} x
-yosys techmap
 yosys abc -g AND,NAND,OR,NOR,XOR,XNOR,ANDNOT,ORNOT
+yosys dfflegalize -cell {$_DFF_?_} x -cell {$_DFF_???_} x
+yosys techmap -map dv/gls/generic_mux.v
+yosys techmap
 yosys opt_clean -purge
 yosys stat
 yosys write_verilog -noexpr -noattr $out

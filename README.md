@@ -9,8 +9,8 @@ RA2 solver, keeps the repair in a repair register file and shifts it into the
 collars over four serial chains with a CRC check.
 
 This tree is release 1.0 of Haast-MBISR with the fixes of design review
-R-49 to R-51, and it is not a release itself while RA2's setup miss and the
-gate-level failure of `make gls-generic` stand in the known issues. Its ID register reads 0x484D4210
+R-49 to R-51, and it is not a release itself while RA2's setup miss stands
+in the known issues. Its ID register reads 0x484D4210
 and its TAP IDCODE 0x1484D001 (interface specification 4.2 and 16.1). It
 holds the RTL of every feature listed below, the interface specification and
 design notes in `doc/`, the register header `sw/hmb_regs.h`, the testbench
@@ -18,7 +18,7 @@ with its reference model, and the synthesis and layout scripts. Lint,
 elaboration, the formal proofs, the regression with coverage and the mutant
 rows with a kill on record ran on this tree in CI. The pnr build's
 synthesis, `make gls` and `make gls-xcheck` ran on its RTL, and
-`make gls-generic` fails on it (known issues). Every unit of the pnr build was
+`make gls-generic` passed on it. Every unit of the pnr build was
 laid out on its RTL (Place and Route below), with every net routed and no
 DRC violation. Every unit but RA2 has no negative slack at either corner,
 and RA2 misses setup at the slow corner by 29.5 ps on one port-to-port path
@@ -449,8 +449,9 @@ slice 0 on that tree, on commit 295c0da and on this tree (28,115 cells).
 ASAP7 cell models and the project's macro and eFuse models, every flop
 starting at X. The first two runs below used this tree's netlist from
 `make synth-pnr`, and the third maps this tree's RTL to a netlist of its
-own. The three ran one after another beside layout runs, and the times are
-the wall clock of the make target.
+own. The first two ran one after another beside layout runs, and the third
+later beside one other simulation. The times are the wall clock of the make
+target.
 
 `make gls` passed in 93 s (13 s to build, 80 s to simulate). The busy port
 fell 269 cycles after reset, and the power-on checks ended in cycle 306.
@@ -465,13 +466,19 @@ and traced it through the ports of the APB and register file modules to
 that flop (`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away), so the target
 succeeded in 26 s (14 s to build, 13 s to simulate).
 
-`make gls-generic` fails on this tree. On the flat netlist of Yosys gates,
-collar 0's repair image turns X during the chain reload of the REPAIR, and
-`mem_spare_row_en` of collar 0 is unknown from cycle 1,234 after reset. The
-same target passed on commit 2ed996a, which has the spare order change
-alone, and on commit 7a3085b, which has the scheduler half of the ABORT fix
-alone. It fails on commit ee48f64, which joins both with RA2's abort flag of
-commit 410ac1e (known issues).
+`make gls-generic` passed in 481 s (351 s in Yosys, 41 s to build, 85 s to
+simulate), and every checked output was known in all 1,665 cycles after
+reset. Its flow now builds the enable and reset muxes of the flops after ABC
+has mapped the logic. With the earlier flow the target failed from commit
+ee48f64 on, with collar 0's `mem_spare_row_en` unknown from cycle 1,234 after
+reset, and on commit b9788d3 it was traced to bit 0 of RA2's result row
+count. ABC had built the load of 0 into that bit as `q & ~q`, so the unreset
+register never left X, and the X passed through the write-back's spare
+placement into collar 0's repair word and then into the chain reload. Every
+job loads that register before it is used, so the design was not at fault.
+Commit b9788d3 passes with the new flow. This tree passed with the earlier
+flow as well, only because ABC mapped that load differently
+(`dv/gls/README.rst`, section 2).
 
 ## Known Issues
 
@@ -494,7 +501,6 @@ an expected failure. No case is listed in this tree.
 - The timing between layout units rests on the SDC's connection budgets (Place and Route). No timing run of the assembled layout was made, so the 60 ps margin of every connection for the wire between two units and up to 40 ps of skew between their clock trees, and the balancing of the top-level clock tree to that skew, are assumptions of the budgets that no run has checked.
 - Several units meet their budgets with little slack, with no margin for jitter or on-chip variation in the SDC: setup +6.8 ps in the distribution, +14.7 ps in the access unit, +27.1 ps in the repair register file and +34.7 ps in the sequencer, and hold under +5 ps at the fast corner in RA1 slice 0, the scheduler, the access unit, the fuse controller and collars 2, 11 and 15 (`make pnr`).
 - The test bus reached hold at the fast corner only with a hold repair margin of 20 ps (`syn/pnr/config.mk`). With the 10 ps margin of the other units the routed unit took a later reference pin than its last repair and missed hold on one output by 0.1 ps.
-- `make gls-generic` fails on this tree with an unknown `mem_spare_row_en` of collar 0 from cycle 1,234 after reset, in the chain reload of the REPAIR (Gate-Level Test). It passed on commits 2ed996a and 7a3085b and fails from commit ee48f64, which adds RA2's abort flag (commit 410ac1e). `make gls` on the mapped netlist of the same RTL passes with every checked output known, and the RTL regression passes, so the X may come from the generic gates' handling of an unknown value rather than from the design, but the cause has not been found.
 - Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
 - In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full` on an earlier tree with this test bus RTL, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
 - Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area in the synthesis step of `make pnr`. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
