@@ -1220,8 +1220,9 @@ passed in 76 s (12 s to build, 64 s to simulate). The ``busy`` port fell 269
 cycles after reset, and the power-on checks ended in cycle 306. The test ran
 1,677 cycles, with every checked output known in all 1,665 cycles after
 reset. ``make gls-generic`` runs the same test on a flat netlist of Yosys
-gates, so that an X source can be found without the flow's synthesis. On
-this release's RTL it passed in 307 s.
+gates, so that an X source can be found without the flow's synthesis. Its
+flow builds the enable and reset muxes of the flops after ABC has mapped the
+logic, and on this tree's RTL it passed in 481 s (``dv/gls/README.rst``).
 
 6. Layout Run Time
 ===================
