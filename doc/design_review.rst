@@ -284,3 +284,18 @@ The findings are listed in the table below.
      - High
      - Each connection between units has an arrival, and the sender's and the receiver's shares add up to the period less a 60 ps margin for the wire and 40 ps of skew between unit clock trees. Every unit output changes no earlier than 90 ps after its unit's earliest register clock, which covers the receiver's 50 ps minimum input delay and that skew. The chains through a unit have arrivals that fit one period (physical design notes, section 3.2).
      - ``make pnr`` of every unit with these budgets, signed off at both corners (README, Place and Route). No timing run of the assembled layout.
+   * - R-52
+     - RA2's layout missed setup at the slow corner by 29.5 ps on the path from the version bits of ``fault_state`` through the version compare and the round robin to ``fault_take``. The path crossed the unit from port to port with no budget of its own, so it had only the 250 ps between RA1's fault state arrival and the arrival that RA1's ``take`` input allows.
+     - High
+     - The round robin serves the requests of the cycle before from a register, with the slot taken in that cycle masked, so ``fault_take`` leaves RA2 from flops and a new version is taken one cycle after it is published at the earliest. The state copied is the one of the take cycle (RA2 design notes, section 3.1). RA2 repairs hold with a 20 ps margin, because its routed clock tree gave ``rrf_we`` a later reference pin than the last repair saw.
+     - ``make pnr PNR_UNIT=ra2`` (setup +193.5 ps, hold +13.4 ps, worst port-to-port path to ``slot_released``), the RA bench, ``test_top[ra2_latency]`` (190 cycles worst) and ``test_stress[every_read_fails]`` (25 cycles worst).
+   * - R-53
+     - A port-to-port budget took the 625 ps input delay of the external ports as its floor, so the scheduler's early inputs (310 ps) were charged 625 ps and its path from ``run_budget`` to ``rrf_req`` was allowed 815 ps instead of its 500 ps share. The chain through the register file's grant could then exceed the period by 315 ps.
+     - Medium
+     - Each port named in a budget gives its own delay, from the unit table or else from the external delays. A layout wrapper missing from the unit table or without ``clk`` stops the SDC.
+     - ``make pnr PNR_UNIT=sched`` with the 500 ps share (port-to-port path +70.4 ps). For RA1 slice 0, the test bus, the fail log, the repair register file and the distribution, which were synthesized before the fix, OpenSTA's ``write_sdc`` gives the same constraints on the unit's netlist from the fixed SDC as from the earlier one.
+   * - R-54
+     - The layout signoff counted only signal nets in its route check, wrote slacks with one decimal so that a miss of under 0.05 ps read as ``-0.0`` and passed, did not look for unconstrained endpoints or ports without delays, accepted a non-finite or no-path slack, and left the port-to-port slack out of the pass rule. A unit run reused the results, saved budgets and signoff of an earlier run in its folders.
+     - Medium
+     - The route check counts every net but power and ground, slacks have three decimals, the count of ``check_setup`` checks with a finding is recorded, and ``syn/pnr_report.py`` fails a unit on any finding, any negative slack including ``-0.000``, a negative port-to-port slack, a non-finite or no-path figure and a unit with no routed net. Each unit run starts from empty flow folders.
+     - The signoff of every unit of ``make pnr`` with this script, each with no ``check_setup`` finding (README, Place and Route). The new failure rules of ``syn/pnr_report.py`` were tried on hand-written report files outside the repository.

@@ -74,13 +74,21 @@ units and their wrappers are listed below.
      - APB slave, TAP with its crossing and the register file.
 
 ``make pnr`` runs every unit in turn and ``make pnr PNR_UNIT=ra2`` runs one.
-``PNR_CORES`` sets the flow's ``NUM_CORES`` (3 by default). Each unit is taken
-to the end of the flow and then through ``syn/pnr/signoff.tcl``, which reads
-the extracted parasitics of the final step, counts routed and unrouted signal
-nets, and reports setup and hold slack at both corners. ``syn/pnr_report.py``
-combines that with the router's DRC count and the run time and peak memory of
-every step, and fails on a missing report, a missing section, a missing step
-log or an unparsed line. A second table gives each step of each unit with its
+``PNR_CORES`` sets the flow's ``NUM_CORES`` (8 by default). Each unit starts
+from empty flow folders, is taken to the end of the flow and then through
+``syn/pnr/signoff.tcl``, which reads the extracted parasitics of the final
+step, counts the routed and unrouted nets other than power and ground,
+counts the checks of OpenSTA's ``check_setup`` that report a finding
+(unconstrained endpoints, unclocked registers, ports without a delay,
+loops), and reports setup and hold slack at both corners with three
+decimals. ``syn/pnr_report.py`` combines that with the router's DRC count
+and the run time and peak memory of every step. It fails on a missing
+report, a missing section, a missing step log, an unparsed line, a
+non-finite figure and a slack beyond 10^6 ps, which is the timer's value
+for no path. A unit passes with at least one routed net, no unrouted net,
+no DRC violation, no ``check_setup`` finding and no negative setup, hold or
+port-to-port slack, and a slack that rounds to ``-0.000`` counts as
+negative. A second table gives each step of each unit with its
 wall time, the cores it used on average (CPU time over wall time) and its peak
 memory. ``make pnr-lint`` runs Verilator ``-Wall`` and slang on every wrapper.
 
@@ -106,10 +114,7 @@ the same on both. ``make pnr-netlists`` runs the synthesis step of
 ``netlists.txt`` in the layout folder a line per unit with the first 16
 digits of the SHA-256 checksum of its ``1_2_yosys.v`` without the attribute
 lines, which carry source line numbers, and the count of its cell lines.
-Every unit was laid out on this tree's RTL. For every unit laid out before
-the last RTL change of the tree, the checksum and cell count of its layout's
-synthesis netlist, taken as ``make pnr-netlists`` takes them, equal the line
-that ``make pnr-netlists`` gave on the final tree.
+Every unit was laid out on this tree's RTL (README, Place and Route).
 
 ``make pnr-ra1-same`` ran on an earlier tree, where the two netlists were
 identical byte for byte. Both have 28,115 cells, of which 3,149 are flops,
@@ -117,8 +122,9 @@ with the same counts for each of the 50 cell types and the same 13 ports.
 eqy proved all 4,038 partitions equivalent. The run took 39 minutes, of
 which the proof took 34, and its processes together peaked at about 1.4 GB.
 ``make pnr-netlists`` gave ``ra1_1`` the same checksum and cell count as
-``ra1_0`` on that tree, on commit 295c0da, on commit 72d1898 and on this
-tree, where both have 28,115 cell lines.
+``ra1_0`` on that tree, on commit 295c0da, on commit 72d1898 and on an
+earlier tree with this RTL of RA1, where both have 28,115 cell lines. Both
+slices were laid out on this tree, with the same figures.
 
 3. Constraints
 ==============
@@ -1248,16 +1254,18 @@ half of its instances were hold buffers (section 3.3). A larger core (20%
 utilization, or 25% with 5 um macro halos) made the first pass slower, so
 the floorplan is kept.
 
-The layout runs share the machine with other builds. At a load of 25 to 30 on
-eight cores a step gets between 0.2 and 1 of its 3 cores, which stretches every
-wall time by the same factor. The cores column of the step table shows this.
+The layout runs share the machine with other builds, and a step that gets
+fewer cores than its threads takes longer by the same factor. The cores
+column of the step table shows this.
 
 The units of the layout table are listed below with the wall time and peak
 memory of each group of flow steps. ``make pnr-report`` lists every flow step
-with its cores. The units ran side by side on eight CPUs. RA1 slice 0 ran
-with 4 cores and the sequencer with 6, each beside small units with 2 cores
-and tests, and RA2 ran alone with 8 cores. The scheduler, the test bus and
-the other small units ran with 2 cores each, two to four at a time.
+with its cores. Every unit ran with the default eight threads, in three or
+four queues side by side on eight CPUs, beside tests and synthesis runs. The
+RA1 slices, RA2 and the sequencer ran one after another in one queue, and
+the other units in one or two more. The heavy units therefore took longer
+than they would alone, and their peak memory is that of eight router
+threads.
 
 .. list-table:: Layout run time and peak memory by step group (``make pnr``)
    :header-rows: 1
