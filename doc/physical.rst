@@ -1279,211 +1279,218 @@ threads.
      - Detailed route
      - Fill and report
    * - RA1 slice 0
-     - 0:01:59, 0.3 GB
-     - 0:00:25, 0.4 GB
-     - 0:02:28, 0.7 GB
-     - 0:00:28, 0.7 GB
-     - 0:03:46, 1.1 GB
-     - 1:02:55, 10.7 GB
-     - 0:01:41, 1.3 GB
-   * - RA2
-     - 0:00:55, 0.3 GB
-     - 0:00:25, 0.4 GB
-     - 0:01:43, 0.7 GB
-     - 0:00:34, 0.6 GB
-     - 0:01:41, 0.9 GB
-     - 0:15:35, 9.9 GB
-     - 0:01:39, 1.1 GB
-   * - Sequencer, generators
-     - 0:01:17, 0.3 GB
-     - 0:01:59, 0.4 GB
-     - 0:03:21, 0.7 GB
-     - 0:00:28, 0.6 GB
-     - 0:05:00, 1.1 GB
-     - 0:29:07, 10.1 GB
-     - 0:02:09, 1.1 GB
-   * - Scheduler
-     - 0:00:28, 0.3 GB
-     - 0:00:20, 0.3 GB
-     - 0:00:58, 0.6 GB
-     - 0:00:21, 0.4 GB
-     - 0:02:51, 0.6 GB
-     - 0:14:35, 3.0 GB
-     - 0:00:35, 0.5 GB
-   * - Access
-     - 0:00:31, 0.3 GB
-     - 0:00:30, 0.3 GB
-     - 0:00:55, 0.6 GB
-     - 0:00:24, 0.4 GB
-     - 0:01:43, 0.5 GB
-     - 0:17:06, 3.0 GB
-     - 0:00:38, 0.5 GB
-   * - Test bus
-     - 0:00:29, 0.3 GB
-     - 0:00:42, 0.3 GB
-     - 0:01:49, 0.5 GB
-     - 0:00:32, 0.4 GB
-     - 0:04:37, 0.6 GB
-     - 0:19:53, 4.8 GB
-     - 0:00:58, 0.7 GB
-   * - Repair register file
-     - 0:00:21, 0.3 GB
-     - 0:00:27, 0.3 GB
-     - 0:00:46, 0.4 GB
-     - 0:00:18, 0.4 GB
-     - 0:01:04, 0.5 GB
-     - 0:12:54, 1.9 GB
-     - 0:00:29, 0.4 GB
-   * - Fuse
-     - 0:00:17, 0.3 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:38, 0.5 GB
-     - 0:00:12, 0.4 GB
-     - 0:01:36, 0.5 GB
-     - 0:15:16, 2.7 GB
-     - 0:00:47, 0.5 GB
-   * - Fail log
-     - 0:00:08, 0.3 GB
-     - 0:00:23, 0.3 GB
-     - 0:00:31, 0.4 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:26, 0.4 GB
-     - 0:05:43, 2.5 GB
-     - 0:00:20, 0.4 GB
-   * - Distribution
-     - 0:00:22, 0.3 GB
-     - 0:00:25, 0.3 GB
-     - 0:01:19, 0.6 GB
-     - 0:00:25, 0.4 GB
-     - 0:03:15, 0.5 GB
-     - 0:15:08, 2.9 GB
-     - 0:00:44, 0.5 GB
-   * - Collar 0
-     - 0:00:09, 0.3 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:21, 0.4 GB
-     - 0:00:08, 0.3 GB
-     - 0:00:15, 0.4 GB
-     - 0:01:16, 1.2 GB
-     - 0:00:16, 0.4 GB
-   * - Collar 1
-     - 0:00:08, 0.3 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:23, 0.4 GB
-     - 0:00:08, 0.3 GB
-     - 0:00:20, 0.4 GB
-     - 0:02:32, 1.3 GB
-     - 0:00:18, 0.4 GB
-   * - Collar 2
-     - 0:00:09, 0.3 GB
-     - 0:00:17, 0.3 GB
+     - 0:03:35, 0.3 GB
      - 0:00:35, 0.4 GB
-     - 0:00:14, 0.3 GB
-     - 0:00:36, 0.4 GB
-     - 0:03:11, 1.6 GB
-     - 0:00:19, 0.4 GB
-   * - Collar 3
-     - 0:00:17, 0.3 GB
-     - 0:00:39, 0.3 GB
-     - 0:01:06, 0.4 GB
-     - 0:00:17, 0.3 GB
-     - 0:00:48, 0.4 GB
-     - 0:04:53, 2.4 GB
+     - 0:06:08, 0.7 GB
+     - 0:01:03, 0.7 GB
+     - 0:06:46, 1.1 GB
+     - 1:10:08, 12.5 GB
+     - 0:02:14, 1.3 GB
+   * - RA1 slice 1
+     - 0:04:36, 0.3 GB
+     - 0:00:42, 0.4 GB
+     - 0:06:03, 0.7 GB
+     - 0:00:48, 0.7 GB
+     - 0:04:18, 1.1 GB
+     - 0:46:29, 12.2 GB
+     - 0:02:15, 1.3 GB
+   * - RA2
+     - 0:02:13, 0.3 GB
+     - 0:00:51, 0.4 GB
+     - 0:04:29, 0.7 GB
+     - 0:00:43, 0.5 GB
+     - 0:04:02, 0.9 GB
+     - 0:35:19, 9.8 GB
+     - 0:02:02, 1.1 GB
+   * - Sequencer, generators
+     - 0:01:09, 0.3 GB
+     - 0:01:28, 0.4 GB
+     - 0:02:57, 0.7 GB
+     - 0:00:40, 0.6 GB
+     - 0:03:15, 1.1 GB
+     - 0:25:38, 10.6 GB
+     - 0:01:43, 1.2 GB
+   * - Scheduler
+     - 0:00:35, 0.3 GB
+     - 0:00:33, 0.3 GB
+     - 0:01:40, 0.5 GB
      - 0:00:25, 0.4 GB
-   * - Collar 4
-     - 0:00:10, 0.3 GB
+     - 0:01:34, 0.6 GB
+     - 0:08:29, 4.5 GB
+     - 0:00:57, 0.6 GB
+   * - Access
+     - 0:00:24, 0.3 GB
+     - 0:00:28, 0.3 GB
+     - 0:02:36, 0.6 GB
+     - 0:00:55, 0.4 GB
+     - 0:01:55, 0.5 GB
+     - 0:13:44, 4.6 GB
+     - 0:01:29, 0.5 GB
+   * - Test bus
      - 0:00:20, 0.3 GB
+     - 0:00:30, 0.3 GB
+     - 0:02:03, 0.5 GB
+     - 0:00:32, 0.4 GB
+     - 0:02:54, 0.6 GB
+     - 0:11:52, 6.2 GB
+     - 0:01:14, 0.7 GB
+   * - Repair register file
+     - 0:00:23, 0.3 GB
+     - 0:00:50, 0.3 GB
+     - 0:03:13, 0.4 GB
+     - 0:00:34, 0.4 GB
+     - 0:01:03, 0.5 GB
+     - 0:08:53, 3.5 GB
+     - 0:00:52, 0.4 GB
+   * - Fuse
+     - 0:00:21, 0.3 GB
+     - 0:00:25, 0.3 GB
+     - 0:01:31, 0.5 GB
      - 0:00:29, 0.4 GB
-     - 0:00:09, 0.3 GB
-     - 0:00:22, 0.4 GB
-     - 0:01:15, 1.2 GB
-     - 0:00:16, 0.4 GB
-   * - Collar 5
-     - 0:00:09, 0.3 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:24, 0.4 GB
-     - 0:00:09, 0.3 GB
-     - 0:00:22, 0.4 GB
-     - 0:04:33, 3.4 GB
-     - 0:00:23, 0.4 GB
-   * - Collar 6
-     - 0:00:10, 0.3 GB
-     - 0:00:18, 0.3 GB
-     - 0:00:28, 0.4 GB
-     - 0:00:11, 0.3 GB
-     - 0:00:28, 0.4 GB
-     - 0:03:40, 1.3 GB
-     - 0:00:19, 0.4 GB
-   * - Collar 7
-     - 0:00:12, 0.3 GB
-     - 0:00:20, 0.3 GB
-     - 0:00:38, 0.4 GB
-     - 0:00:10, 0.3 GB
-     - 0:00:33, 0.4 GB
-     - 0:08:41, 3.4 GB
-     - 0:00:30, 0.4 GB
-   * - Collar 8
-     - 0:00:10, 0.3 GB
-     - 0:00:21, 0.3 GB
-     - 0:00:36, 0.4 GB
+     - 0:01:23, 0.5 GB
+     - 0:09:34, 4.4 GB
+     - 0:01:05, 0.5 GB
+   * - Fail log
      - 0:00:14, 0.3 GB
-     - 0:00:43, 0.4 GB
-     - 0:07:38, 1.6 GB
-     - 0:00:27, 0.4 GB
-   * - Collar 9
-     - 0:00:08, 0.3 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:21, 0.4 GB
-     - 0:00:08, 0.3 GB
-     - 0:00:16, 0.4 GB
-     - 0:01:29, 1.2 GB
-     - 0:00:20, 0.4 GB
-   * - Collar 10
-     - 0:00:13, 0.3 GB
-     - 0:00:18, 0.3 GB
+     - 0:00:32, 0.3 GB
+     - 0:01:00, 0.4 GB
+     - 0:00:23, 0.3 GB
+     - 0:00:46, 0.5 GB
+     - 0:10:05, 4.0 GB
+     - 0:00:55, 0.4 GB
+   * - Distribution
+     - 0:00:41, 0.3 GB
+     - 0:00:36, 0.3 GB
+     - 0:01:32, 0.6 GB
      - 0:00:24, 0.4 GB
-     - 0:00:09, 0.3 GB
-     - 0:00:21, 0.4 GB
-     - 0:03:32, 1.5 GB
-     - 0:00:17, 0.4 GB
-   * - Collar 11
-     - 0:00:08, 0.3 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:24, 0.4 GB
-     - 0:00:10, 0.3 GB
-     - 0:00:38, 0.4 GB
-     - 0:05:57, 1.5 GB
-     - 0:00:18, 0.4 GB
-   * - Collar 12
-     - 0:00:08, 0.3 GB
-     - 0:00:18, 0.3 GB
-     - 0:00:28, 0.4 GB
-     - 0:00:10, 0.3 GB
-     - 0:00:22, 0.4 GB
-     - 0:02:42, 1.3 GB
-     - 0:00:17, 0.4 GB
-   * - Collar 13
-     - 0:00:08, 0.3 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:24, 0.4 GB
-     - 0:00:10, 0.3 GB
-     - 0:00:22, 0.4 GB
-     - 0:02:54, 1.6 GB
-     - 0:00:19, 0.4 GB
-   * - Collar 14
-     - 0:00:07, 0.3 GB
-     - 0:00:16, 0.3 GB
-     - 0:00:21, 0.4 GB
-     - 0:00:08, 0.3 GB
-     - 0:00:18, 0.4 GB
-     - 0:01:21, 1.2 GB
-     - 0:00:20, 0.4 GB
-   * - Collar 15
-     - 0:00:09, 0.3 GB
+     - 0:01:59, 0.5 GB
+     - 0:10:02, 4.3 GB
+     - 0:00:49, 0.5 GB
+   * - Collar 0
+     - 0:00:26, 0.3 GB
+     - 0:00:39, 0.3 GB
+     - 0:01:23, 0.4 GB
+     - 0:00:14, 0.3 GB
+     - 0:00:25, 0.4 GB
+     - 0:02:15, 1.9 GB
+     - 0:00:40, 0.4 GB
+   * - Collar 1
      - 0:00:21, 0.3 GB
+     - 0:00:39, 0.3 GB
+     - 0:01:36, 0.4 GB
+     - 0:00:20, 0.3 GB
+     - 0:00:31, 0.4 GB
+     - 0:03:48, 2.3 GB
+     - 0:00:30, 0.4 GB
+   * - Collar 2
+     - 0:00:20, 0.3 GB
+     - 0:00:24, 0.3 GB
      - 0:01:03, 0.4 GB
+     - 0:00:14, 0.3 GB
+     - 0:00:18, 0.4 GB
+     - 0:03:08, 2.5 GB
+     - 0:00:30, 0.4 GB
+   * - Collar 3
+     - 0:00:15, 0.3 GB
+     - 0:00:32, 0.3 GB
+     - 0:01:10, 0.4 GB
+     - 0:00:15, 0.3 GB
+     - 0:00:23, 0.4 GB
+     - 0:05:37, 3.4 GB
+     - 0:00:30, 0.4 GB
+   * - Collar 4
+     - 0:00:13, 0.3 GB
+     - 0:00:37, 0.3 GB
+     - 0:01:04, 0.4 GB
+     - 0:00:21, 0.3 GB
+     - 0:00:34, 0.4 GB
+     - 0:02:04, 1.9 GB
+     - 0:01:01, 0.4 GB
+   * - Collar 5
+     - 0:00:26, 0.3 GB
+     - 0:00:54, 0.3 GB
+     - 0:01:46, 0.4 GB
+     - 0:00:20, 0.3 GB
+     - 0:00:45, 0.4 GB
+     - 0:08:34, 4.8 GB
+     - 0:00:51, 0.4 GB
+   * - Collar 6
+     - 0:00:23, 0.3 GB
+     - 0:00:46, 0.3 GB
+     - 0:01:35, 0.4 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:34, 0.4 GB
+     - 0:03:24, 2.2 GB
+     - 0:00:37, 0.4 GB
+   * - Collar 7
      - 0:00:22, 0.3 GB
-     - 0:01:09, 0.4 GB
-     - 0:04:01, 1.6 GB
+     - 0:00:38, 0.3 GB
+     - 0:01:12, 0.4 GB
+     - 0:00:18, 0.3 GB
+     - 0:00:41, 0.4 GB
+     - 0:06:17, 4.7 GB
+     - 0:00:29, 0.4 GB
+   * - Collar 8
+     - 0:00:25, 0.3 GB
+     - 0:00:40, 0.3 GB
+     - 0:01:56, 0.4 GB
+     - 0:00:20, 0.3 GB
+     - 0:00:42, 0.4 GB
+     - 0:07:10, 2.6 GB
+     - 0:00:43, 0.4 GB
+   * - Collar 9
+     - 0:00:17, 0.3 GB
+     - 0:00:28, 0.3 GB
+     - 0:01:59, 0.4 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:33, 0.4 GB
+     - 0:03:01, 2.0 GB
+     - 0:00:56, 0.4 GB
+   * - Collar 10
+     - 0:00:19, 0.3 GB
+     - 0:00:41, 0.3 GB
+     - 0:01:21, 0.4 GB
+     - 0:00:21, 0.3 GB
+     - 0:00:40, 0.4 GB
+     - 0:03:44, 2.4 GB
+     - 0:00:54, 0.4 GB
+   * - Collar 11
+     - 0:00:14, 0.3 GB
+     - 0:00:26, 0.3 GB
+     - 0:01:01, 0.4 GB
+     - 0:00:13, 0.3 GB
+     - 0:00:20, 0.4 GB
+     - 0:03:57, 2.5 GB
+     - 0:00:45, 0.4 GB
+   * - Collar 12
+     - 0:00:16, 0.3 GB
+     - 0:00:27, 0.3 GB
+     - 0:01:16, 0.4 GB
+     - 0:00:13, 0.3 GB
      - 0:00:26, 0.4 GB
-
+     - 0:02:40, 2.3 GB
+     - 0:00:29, 0.4 GB
+   * - Collar 13
+     - 0:00:15, 0.3 GB
+     - 0:00:38, 0.3 GB
+     - 0:01:29, 0.4 GB
+     - 0:00:17, 0.3 GB
+     - 0:00:33, 0.4 GB
+     - 0:04:52, 2.5 GB
+     - 0:00:41, 0.4 GB
+   * - Collar 14
+     - 0:00:19, 0.3 GB
+     - 0:00:59, 0.3 GB
+     - 0:02:01, 0.4 GB
+     - 0:00:26, 0.3 GB
+     - 0:00:35, 0.4 GB
+     - 0:02:56, 2.0 GB
+     - 0:00:42, 0.4 GB
+   * - Collar 15
+     - 0:00:25, 0.3 GB
+     - 0:00:45, 0.3 GB
+     - 0:02:08, 0.4 GB
+     - 0:00:24, 0.3 GB
+     - 0:00:38, 0.4 GB
+     - 0:08:23, 2.5 GB
+     - 0:01:15, 0.4 GB

@@ -9,24 +9,21 @@ RA2 solver, keeps the repair in a repair register file and shifts it into the
 collars over four serial chains with a CRC check.
 
 This tree is release 1.0 of Haast-MBISR with the fixes of design review
-R-49 to R-51, and it is not a release itself while RA2's setup miss stands
-in the known issues. Its ID register reads 0x484D4210
+R-49 to R-54. Its ID register reads 0x484D4210
 and its TAP IDCODE 0x1484D001 (interface specification 4.2 and 16.1). It
 holds the RTL of every feature listed below, the interface specification and
 design notes in `doc/`, the register header `sw/hmb_regs.h`, the testbench
 with its reference model, and the synthesis and layout scripts. Lint,
 elaboration, the formal proofs, the regression with coverage and the mutant
-rows with a kill on record ran on this tree in CI. The pnr build's
-synthesis, `make gls` and `make gls-xcheck` ran on its RTL, and
-`make gls-generic` passed on it. Every unit of the pnr build was
-laid out on its RTL (Place and Route below), with every net routed and no
-DRC violation. Every unit but RA2 has no negative slack at either corner,
-and RA2 misses setup at the slow corner by 29.5 ps on one port-to-port path
-(known issues). The full build's
-synthesis, `make test-load` and `make soak` ran on the RTL of commit
-1b6b6a3, which differs from this
-tree's in the ABORT handling of the scheduler and RA2 and in the spare order
-of the package and the RA2 write-back (design review R-49 and R-50).
+rows with a kill on record ran on this tree in CI. `make synth` ran on
+this tree's RTL, and `make gls`, `make gls-xcheck` and `make gls-generic`
+passed on it. Every unit of the pnr build was laid out on this tree's
+RTL (Place and Route below) with every net routed, no DRC violation, no
+unconstrained endpoint and no negative slack at either corner. `make
+test-load` and `make soak` ran on the RTL of commit 1b6b6a3, which differs
+from this tree's in the ABORT handling of the scheduler and RA2, in the
+spare order of the package and the RA2 write-back and in RA2's round robin
+(design review R-49, R-50 and R-52).
 Every figure below names the make target that measured it, and a figure
 taken on an earlier tree says so.
 
@@ -159,9 +156,9 @@ commands are listed below.
 
 The figures below were measured by the make target named in each row, on
 the test build unless stated otherwise. The top-level `make test` items of
-the March C and RA2 rows (`test_top`, `test_stress`) were run again on this
-tree's RTL with two job slots and gave the figures below. The RA bench case
-`report_latency` (in the item `test_ra_bench[maps]`), `make nrr`, the
+the March C and RA2 rows (`test_top`, `test_stress`) and the RA bench case
+`report_latency` (in the item `test_ra_bench[maps]`) were run again on this
+tree's RTL with two job slots and gave the figures below. `make nrr`, the
 power-on load items, the register port wait items and `make test-load` gave
 their figures on the RTL of commit 1b6b6a3, and on this tree the CI run of
 `make test` checked each of their bounds. `make test-load` passed there
@@ -171,7 +168,7 @@ pair figures come from that run.
 | Target | Requirement | Measured | Make target |
 |---|---|---|---|
 | March C overhead, from the cycle the CMD write completes to the last OP at the SRAM port, minus 11N, every collar (distance 0 to 6, read latency 1 to 3, 1 to 16K words) | at most 16 cycles | One memory: 8 to 15 over the 16 collars, 15 worst (collar 11, distance 6, read latency 3, ENABLE written last), 14 on the 16K-word collar, 11 on the one-word collar. Eight memories started by one REPAIR: 6 + d, 12 worst. Eight memories at distance 3 to 6 with ENABLE written right before CMD: 9 + d, 15 worst. All 21 pairs of the sweep build: 8 to 15, 15 worst (distance 6, read latency 2, ENABLE written last) | `make test` (`test_top[march_c_every_collar]`, `[march_c_full_depth]`, `test_stress[every_read_fails]`, `[worst_pairs_enable_last]`), `make test-load` (`test_pairs[march_c_pairs]`) |
-| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 191 cycles worst, 15 memories at the top level; 25 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
+| RA2 report after the last fail, four and four spares | at most 1,024 cycles | 823 cycles worst, sixteen 16-word memories on eight slots (RA bench); 190 cycles worst, 15 memories at the top level; 25 cycles worst, eight memories with a fail word on every read | `make test` (RA bench `report_latency`, `test_top[ra2_latency]`, `test_stress[every_read_fails]`) |
 | Normalized repair rate, 20,000 Polya-Eggenberger maps | at least 99.9% | 100.000% (11,216 of 11,216 repairable maps), repair rate 94.07%, no miss | `make nrr` (also part of `make test`) |
 | Power-on load and check, 256 collars with 72-bit images, from the end of fuse sense | at most 5,000 cycles | 4,653 cycles, also with a fuse record for every collar in `test_fuse` | `make test` (`test_power_on_load`, `test_fuse_power_on_load`) |
 | Register port wait of the repair register file under RA2 and load traffic | at most 4 cycles (interface specification 11.1) | 4 cycles worst over 2,394 accesses | `make test` (`test_rrf_bench[register_wait_ra2_stream]`, `[register_wait_mixed_traffic]`) |
@@ -251,14 +248,14 @@ same eight CPUs.
 
 | Figure | pnr build (16 collars, 2 slots) |
 |---|---|
-| Cells | 144,743 |
-| Flops | 19,631 |
+| Cells | 144,818 |
+| Flops | 19,633 |
 | Macros | 8 (two tag histories, three fail log tiles, three repair register file tiles) |
 | Collar modules | 15, one for each of the 15 memory geometries of the 16 collars |
-| Area | 21,559 um2 |
+| Area | 21,544 um2 |
 | Worst setup slack | +516.1 ps, no failing endpoint |
 | Worst paths | the functional write data and mask of a collar to its SRAM port, 6 to 8 cells deep |
-| Run time, peak memory | netlist 527 s at 0.87 GB, timing 29 s at 0.95 GB, units 17 s at 1.33 GB |
+| Run time, peak memory | netlist 875 s at 0.87 GB, timing 65 s at 0.95 GB, units 25 s at 1.33 GB |
 
 The units of the same netlist are listed below with their worst register
 path. The top level holds the OR gate of the `busy` port, between the
@@ -270,18 +267,18 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 |---|---|---|---|---|
 | collars | 17,981 | 2,201 | 2,414 | +1,440 ps |
 | test bus | 4,928 | 2,858 | 1,270 | +1,594 ps |
-| scheduler | 5,485 | 977 | 783 | +855 ps |
-| sequencer, generators | 25,615 | 2,741 | 3,611 | +1,093 ps |
+| scheduler | 5,556 | 977 | 791 | +842 ps |
+| sequencer, generators | 25,599 | 2,741 | 3,603 | +1,069 ps |
 | RA1 slice 0 | 24,319 | 2,801 | 3,368 | +822 ps |
 | RA1 slice 1 | 24,647 | 2,801 | 3,412 | +822 ps |
-| RA2 | 22,111 | 1,863 | 2,855 | +1,024 ps |
-| repair register file | 1,333 | 253 | 449 | +941 ps |
-| distribution | 6,933 | 1,316 | 996 | +926 ps |
-| access | 4,771 | 617 | 630 | +913 ps |
-| fuse | 6,117 | 1,153 | 885 | +986 ps |
-| fail log | 500 | 50 | 886 | +1,333 ps |
+| RA2 | 22,762 | 1,865 | 2,898 | +1,065 ps |
+| repair register file | 1,333 | 253 | 449 | +921 ps |
+| distribution | 6,960 | 1,316 | 1,004 | +909 ps |
+| access | 4,208 | 617 | 575 | +849 ps |
+| fuse | 6,022 | 1,153 | 874 | +975 ps |
+| fail log | 500 | 50 | 886 | +1,325 ps |
 | top level | 3 | 0 | 0.3 | |
-| sum | 144,743 | 19,631 | 21,559 | |
+| sum | 144,818 | 19,633 | 21,544 | |
 
 ### Full build
 
@@ -345,19 +342,33 @@ and 4.8 (synthesis).
 (`syn/pnr/config.mk`, which includes `syn/config.mk`) and the SDC of
 `make synth` (`syn/hmb_top.sdc`), because the build is about 144,000 cells
 (`make synth-pnr`), far past the 40,000 cells above which the specification
-let a block be laid out unit by unit. The
-units are one RA1 slice each, RA2, the test bus, the scheduler, each of the
-16 collars, the fail log, the sequencer with its generators, the repair register
-file, the distribution, the fuse controller and the access unit, each under a
-plain-port wrapper in `syn/pnr/` (`doc/physical.rst`). `syn/pnr_report.py`
-gives each unit's figures and the wall time, cores and peak memory of every
-flow step. The access unit and the test bus run at 20% utilization and RA2
-at 30%, because the ports of the first two did not fit the edge of a smaller
-die (the test bus has 3,386, and 40% gives room for 2,468) and RA2 ended
-global routing with congestion at 40% in `make pnr`. The collars are laid out
-one at a time, because all 16 under one wrapper needed a die at 10%
-utilization for their 6,735 ports in `make pnr`, and its routing did not fit
-the machine's memory.
+lets a block be laid out unit by unit. Its 27 units are the two RA1 slices,
+RA2, the test bus, the scheduler, each of the 16 collars, the fail log, the
+sequencer with its generators, the repair register file, the distribution,
+the fuse controller and the access unit, each under a plain-port wrapper in
+`syn/pnr/` (`doc/physical.rst`). The units run one after another, each from
+empty flow folders and with eight threads (`PNR_CORES`), and
+`syn/pnr_report.py` then gives each unit's figures and the wall time, cores
+and peak memory of every flow step. The heaviest unit, an RA1 slice, peaks
+at about 12.5 GB in detailed routing.
+
+A unit passes when every net but power and ground is routed, the router leaves
+no DRC violation, OpenSTA's `check_setup` finds no unconstrained endpoint,
+unclocked register, port without a delay or loop, and no setup, hold or
+port-to-port slack is negative at the slow or the fast corner. `make pnr`
+exits with an error when a unit's flow stops, when a report, a figure or a
+flow step log is missing or cannot be parsed, or when any unit does not
+pass. `make pnr PNR_UNIT=<unit>` runs and reports the named units alone.
+
+The access unit and the test bus run at 20% utilization and RA2 at 30%,
+because the ports of the first two did not fit the edge of a smaller die
+(the test bus has 3,386, and 40% gives room for 2,468) and RA2 ended global
+routing with congestion at 40%. The collars are laid out one at a time,
+because all 16 under one wrapper needed a die at 10% utilization for their
+6,735 ports, and its routing did not fit the machine's memory. The test bus
+and RA2 repair hold with a 20 ps margin, the other units with 10 ps, because
+the routed clock tree of those two gave one output a later reference pin
+than their last repair saw (`syn/pnr/config.mk`).
 
 The SDC splits every connection between two layout units into a share for
 the sender and a share for the receiver. The two add up to the 2,083 ps
@@ -367,93 +378,99 @@ unit output has a minimum delay that covers the receiver's hold and that skew
 (`doc/physical.rst`, section 3.2). The chains that cross a unit from port to
 port (the register file grant, the scheduler's register file request, RA2's
 slot release and the collar's functional blocking) have shares of their own,
-and each chain fits one period. Of the two ways to show that the laid-out
-units meet the clock between them, budgets whose shares fit the period or
-one timing run of the assembled layout, this tree takes the first. Every
-unit was laid out again with these budgets and signed off at both corners.
-No timing run of the assembled layout was made, so the wires between units
-and the top-level clock tree are covered only by the margin, which the
-top level must keep.
+and each chain fits one period. A port-to-port budget adds the share to the
+input and output delays of the named ports, each port with its own delay.
+Of the two ways to show that the laid-out units meet the clock between
+them, budgets whose shares fit the period or one timing run of the
+assembled layout, this tree takes the first. No timing run of the assembled
+layout was made, so the wires between units and the top-level clock tree
+are covered only by the margin, which the top level must keep.
 
 Once the clock tree exists, a unit's port delays are taken from the
 earliest clock arrival at its registers, and every port-to-port budget of
 the SDC is widened by the clock arrival at that register, so a path that
 crosses the unit from port to port is neither charged nor credited with the
-unit's own clock latency (`doc/physical.rst`, sections 3.3 and 3.5). The
-RA1 halt and the scheduler's status and CTRL.ABORT_STOP leave their units
-from flops, so they cross no unit from port to port. The signoff reports
-each unit's worst path from an input to an output at both corners, or none
-where the unit has no such path.
+unit's own clock latency (`doc/physical.rst`, sections 3.3 and 3.5). RA2's
+`fault_take`, the RA1 halt and the scheduler's status and CTRL.ABORT_STOP
+leave their units from flops, so they cross no unit from port to port.
 
-Every unit in the table below was laid out on this tree's RTL, SDC and flow
-configuration. The units ran side by side on the machine's eight CPUs
-(`doc/physical.rst`, section 6). For every unit laid out before the last RTL
-change of the tree, the checksum and cell count of its layout's synthesis
-netlist equal the line that `make pnr-netlists` gave on the final tree. The
-test bus and RA2 were laid out twice. The test bus missed hold at the fast
-corner by 0.1 ps with the 10 ps hold repair margin and passed with 20 ps.
-RA2 missed setup by 29.5 ps on its path from `fault_state` to `fault_take`
-with the setup repair aimed at zero slack and again with it aimed at 50 ps,
-and the table gives the second run.
+Every unit in the table below was laid out with `make pnr-<unit>`, the
+recipe that `make pnr` runs for each unit, with its default of eight
+threads, and the table is `make pnr-report` over all 27 units. The units
+ran in three or four queues side by side on the machine's eight CPUs rather
+than one after another, so their run times are stretched by the sharing
+(`doc/physical.rst`, section 6), and plain `make pnr` was not run from start
+to end on this tree. RA1 slice 0, the test bus, the fail log and the repair
+register file were synthesized from commit b9788d3, whose RTL differs from
+this tree's in `rtl/ra2/hmb_ra2.sv` alone, which none of them contains.
+RA1 slice 0, the test bus, the fail log, the repair register file and the
+distribution were synthesized with the SDC before the fix of the
+scheduler's budget (design review R-53). For each of them, OpenSTA's
+`write_sdc` gives the same constraints on its synthesized netlist from this
+tree's SDC as from the earlier one. The signoff of the test bus, the fail
+log and the repair register file was run again with this tree's
+`syn/pnr/signoff.tcl`, and the other units were signed off with it. The
+scheduler was laid out again after that fix. RA2 was laid out twice on its final RTL. With the
+10 ps hold margin and its setup repair aimed 50 ps above zero slack, it met
+setup with +192.7 ps and missed hold at the fast corner by 0.6 ps on
+`rrf_we`. The table gives the run with the 20 ps hold margin and the
+default setup repair.
 
-Every unit below reached the end of the flow in `make pnr` (figures from
-`syn/pnr_report.py`) with every net routed and no router DRC violation.
-Every unit but RA2 has no negative setup or hold slack at either corner.
-The SDC sets no clock uncertainty, input transition, driving cell or output
-load, so these slacks carry no margin for jitter or on-chip variation
-(`doc/physical.rst`, section 3.2).
-Setup is given at the slow corner and hold at the fast corner, and the
-worst port-to-port path at both. The run times and peak memory of each flow
-step are in `doc/physical.rst`, section 6.
+Every unit below passes. The SDC sets no clock uncertainty, input
+transition, driving cell or output load, so these slacks carry no margin
+for jitter or on-chip variation (`doc/physical.rst`, section 3.2). Setup is
+given at the slow corner and hold at the fast corner, and the worst
+port-to-port path at both. The run times and peak memory of each flow step
+are in `doc/physical.rst`, section 6.
 
-| Unit | Nets routed, unrouted | DRC | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Worst port-to-port path, slow | Worst port-to-port path, fast | Utilization | Instances | Run time, peak memory |
-|---|---|---|---|---|---|---|---|---|---|
-| RA1 slice 0 | 29,278, 0 | 0 | +187.3 ps, 0.0 | +0.5 ps, 0.0 | none | none | 42.4% | 29,469 | 1:13:42, 10.7 GB |
-| RA2 | 23,668, 0 | 0 | -29.5 ps, -40.6 | +5.7 ps, 0.0 | -29.5 ps, `fault_state[882]` to `fault_take[1]` | +121.6 ps, `fault_state[882]` to `fault_take[1]` | 31.0% | 22,620 | 0:22:33, 9.9 GB |
-| sequencer, generators | 28,024, 0 | 0 | +34.7 ps, 0.0 | +8.3 ps, 0.0 | none | none | 42.0% | 27,883 | 0:43:20, 10.1 GB |
-| test bus | 8,989, 0 | 0 | +430.2 ps, 0.0 | +9.9 ps, 0.0 | none | none | 24.3% | 8,741 | 0:29:01, 4.8 GB |
-| scheduler | 9,213, 0 | 0 | +77.3 ps, 0.0 | +3.7 ps, 0.0 | +347.8 ps, `run_budget[5]` to `rrf_req` | +659.4 ps, `run_budget[5]` to `rrf_req` | 45.0% | 9,061 | 0:20:07, 3.0 GB |
-| access | 6,585, 0 | 0 | +14.7 ps, 0.0 | +3.5 ps, 0.0 | +90.8 ps, `rst_n` to `pready` | +199.2 ps, `rst_n` to `pready` | 23.3% | 6,049 | 0:21:45, 3.0 GB |
-| repair register file | 5,001, 0 | 0 | +27.1 ps, 0.0 | +13.3 ps, 0.0 | +79.7 ps, `req[4]` to `gnt[0]` | +349.2 ps, `req[4]` to `gnt[0]` | 49.2% | 4,183 | 0:16:20, 1.9 GB |
-| fuse | 6,648, 0 | 0 | +102.9 ps, 0.0 | +3.3 ps, 0.0 | +102.9 ps, `rst_n` to `efuse_prog` | +214.3 ps, `rst_n` to `efuse_prog` | 43.3% | 6,602 | 0:19:03, 2.7 GB |
-| fail log | 2,277, 0 | 0 | +613.0 ps, 0.0 | +5.8 ps, 0.0 | none | none | 44.7% | 1,895 | 0:07:48, 2.5 GB |
-| distribution | 6,893, 0 | 0 | +6.8 ps, 0.0 | +6.5 ps, 0.0 | none | none | 40.8% | 6,969 | 0:21:38, 2.9 GB |
-| collar 0 | 1,105, 0 | 0 | +208.8 ps, 0.0 | +7.1 ps, 0.0 | +208.8 ps, `hop_cmd[7]` to `mem_req` | +419.0 ps, `hop_cmd[7]` to `mem_req` | 43.0% | 1,054 | 0:02:42, 1.2 GB |
-| collar 1 | 1,418, 0 | 0 | +217.4 ps, 0.0 | +14.0 ps, 0.0 | +217.4 ps, `hop_cmd[26]` to `mem_req` | +439.6 ps, `hop_cmd[26]` to `mem_req` | 45.2% | 1,358 | 0:04:04, 1.3 GB |
-| collar 2 | 2,006, 0 | 0 | +201.6 ps, 0.0 | +2.6 ps, 0.0 | +201.6 ps, `hop_cmd[26]` to `mem_req` | +431.7 ps, `hop_cmd[26]` to `mem_req` | 45.7% | 1,898 | 0:05:23, 1.6 GB |
-| collar 3 | 1,984, 0 | 0 | +182.4 ps, 0.0 | +13.7 ps, 0.0 | +182.4 ps, `hop_cmd[7]` to `mem_we` | +416.9 ps, `hop_cmd[7]` to `mem_we` | 46.2% | 1,875 | 0:08:24, 2.4 GB |
-| collar 4 | 1,131, 0 | 0 | +220.7 ps, 0.0 | +8.9 ps, 0.0 | +220.7 ps, `hop_cmd[26]` to `mem_we` | +421.4 ps, `hop_cmd[26]` to `mem_req` | 45.7% | 1,057 | 0:03:02, 1.2 GB |
-| collar 5 | 2,019, 0 | 0 | +182.6 ps, 0.0 | +8.4 ps, 0.0 | +182.6 ps, `hop_cmd[8]` to `mem_we` | +416.6 ps, `hop_cmd[8]` to `mem_we` | 45.7% | 1,909 | 0:06:17, 3.4 GB |
-| collar 6 | 1,357, 0 | 0 | +165.8 ps, 0.0 | +15.2 ps, 0.0 | +165.8 ps, `hop_cmd[8]` to `mem_req` | +415.1 ps, `hop_cmd[8]` to `mem_req` | 44.7% | 1,310 | 0:05:36, 1.3 GB |
-| collar 7 | 2,041, 0 | 0 | +220.9 ps, 0.0 | +12.0 ps, 0.0 | +220.9 ps, `hop_cmd[11]` to `mem_req` | +430.8 ps, `hop_cmd[11]` to `mem_req` | 45.7% | 1,933 | 0:11:04, 3.4 GB |
-| collar 8 | 1,994, 0 | 0 | +213.8 ps, 0.0 | +13.6 ps, 0.0 | +213.8 ps, `hop_cmd[6]` to `mem_req` | +428.4 ps, `hop_cmd[6]` to `mem_req` | 45.6% | 1,886 | 0:10:11, 1.6 GB |
-| collar 9 | 1,136, 0 | 0 | +154.3 ps, 0.0 | +7.7 ps, 0.0 | +154.3 ps, `hop_cmd[9]` to `mem_we` | +405.2 ps, `hop_cmd[9]` to `mem_we` | 44.7% | 1,100 | 0:02:56, 1.2 GB |
-| collar 10 | 1,733, 0 | 0 | +168.1 ps, 0.0 | +8.6 ps, 0.0 | +168.1 ps, `hop_cmd[9]` to `mem_req` | +417.1 ps, `hop_cmd[9]` to `mem_req` | 45.5% | 1,649 | 0:05:15, 1.5 GB |
-| collar 11 | 1,983, 0 | 0 | +216.8 ps, 0.0 | +3.4 ps, 0.0 | +216.8 ps, `hop_cmd[11]` to `mem_we` | +436.1 ps, `hop_cmd[11]` to `mem_we` | 45.9% | 1,875 | 0:07:50, 1.5 GB |
-| collar 12 | 1,435, 0 | 0 | +171.7 ps, 0.0 | +14.7 ps, 0.0 | +171.7 ps, `hop_cmd[9]` to `mem_req` | +417.4 ps, `hop_cmd[9]` to `mem_req` | 44.6% | 1,375 | 0:04:29, 1.3 GB |
-| collar 13 | 2,015, 0 | 0 | +199.0 ps, 0.0 | +13.9 ps, 0.0 | +199.0 ps, `hop_cmd[9]` to `mem_we` | +425.2 ps, `hop_cmd[9]` to `mem_we` | 46.3% | 1,907 | 0:04:32, 1.6 GB |
-| collar 14 | 1,083, 0 | 0 | +229.5 ps, 0.0 | +13.9 ps, 0.0 | +229.5 ps, `hop_cmd[8]` to `mem_we` | +442.1 ps, `hop_cmd[8]` to `mem_we` | 45.1% | 1,047 | 0:02:53, 1.2 GB |
-| collar 15 | 2,039, 0 | 0 | +214.4 ps, 0.0 | +3.2 ps, 0.0 | +214.4 ps, `hop_cmd[11]` to `mem_we` | +428.3 ps, `hop_cmd[11]` to `mem_we` | 45.8% | 1,931 | 0:07:32, 1.6 GB |
+| Unit | Nets routed, unrouted | DRC | Timing checks | Setup WNS, TNS (slow) | Hold WNS, TNS (fast) | Worst port-to-port path, slow | Worst port-to-port path, fast | Utilization | Instances | Run time, peak memory | Result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| RA1 slice 0 | 29,478, 0 | 0 | 0 | +187.3 ps, 0.0 | +0.5 ps, 0.0 | none | none | 42.4% | 29,469 | 1:30:28, 12.5 GB | pass |
+| RA1 slice 1 | 29,478, 0 | 0 | 0 | +187.3 ps, 0.0 | +0.5 ps, 0.0 | none | none | 42.4% | 29,469 | 1:05:11, 12.2 GB | pass |
+| RA2 | 23,487, 0 | 0 | 0 | +193.5 ps, 0.0 | +13.4 ps, 0.0 | +348.5 ps, `fault_state[1767]` to `slot_released[1]` | +502.7 ps, `fault_state[1767]` to `slot_released[1]` | 30.9% | 22,318 | 0:49:37, 9.8 GB | pass |
+| sequencer, generators | 28,241, 0 | 0 | 0 | +34.7 ps, 0.0 | +8.3 ps, 0.0 | none | none | 42.0% | 27,883 | 0:36:52, 10.6 GB | pass |
+| test bus | 9,155, 0 | 0 | 0 | +430.2 ps, 0.0 | +9.9 ps, 0.0 | none | none | 24.3% | 8,741 | 0:19:27, 6.2 GB | pass |
+| scheduler | 9,314, 0 | 0 | 0 | +70.4 ps, 0.0 | +4.4 ps, 0.0 | +70.4 ps, `run_budget[11]` to `rrf_req` | +364.8 ps, `run_budget[11]` to `rrf_req` | 45.0% | 9,087 | 0:14:13, 4.5 GB | pass |
+| access | 6,639, 0 | 0 | 0 | +14.7 ps, 0.0 | +3.5 ps, 0.0 | +90.8 ps, `rst_n` to `pready` | +199.2 ps, `rst_n` to `pready` | 23.3% | 6,049 | 0:21:30, 4.6 GB | pass |
+| repair register file | 5,023, 0 | 0 | 0 | +27.1 ps, 0.0 | +13.3 ps, 0.0 | +79.7 ps, `req[4]` to `gnt[0]` | +349.2 ps, `req[4]` to `gnt[0]` | 49.2% | 4,183 | 0:15:48, 3.5 GB | pass |
+| fuse | 6,720, 0 | 0 | 0 | +102.9 ps, 0.0 | +3.3 ps, 0.0 | +102.9 ps, `rst_n` to `efuse_prog` | +214.3 ps, `rst_n` to `efuse_prog` | 43.3% | 6,602 | 0:14:46, 4.4 GB | pass |
+| fail log | 2,287, 0 | 0 | 0 | +613.0 ps, 0.0 | +5.8 ps, 0.0 | none | none | 44.7% | 1,895 | 0:13:54, 4.0 GB | pass |
+| distribution | 6,974, 0 | 0 | 0 | +6.8 ps, 0.0 | +6.5 ps, 0.0 | none | none | 40.8% | 6,969 | 0:16:01, 4.3 GB | pass |
+| collar 0 | 1,115, 0 | 0 | 0 | +208.8 ps, 0.0 | +7.1 ps, 0.0 | +208.8 ps, `hop_cmd[7]` to `mem_req` | +419.0 ps, `hop_cmd[7]` to `mem_req` | 43.0% | 1,054 | 0:06:04, 1.9 GB | pass |
+| collar 1 | 1,436, 0 | 0 | 0 | +217.4 ps, 0.0 | +14.0 ps, 0.0 | +217.4 ps, `hop_cmd[26]` to `mem_req` | +439.6 ps, `hop_cmd[26]` to `mem_req` | 45.2% | 1,358 | 0:07:46, 2.3 GB | pass |
+| collar 2 | 2,024, 0 | 0 | 0 | +201.6 ps, 0.0 | +2.6 ps, 0.0 | +201.6 ps, `hop_cmd[26]` to `mem_req` | +431.7 ps, `hop_cmd[26]` to `mem_req` | 45.7% | 1,898 | 0:05:56, 2.5 GB | pass |
+| collar 3 | 2,002, 0 | 0 | 0 | +182.4 ps, 0.0 | +13.7 ps, 0.0 | +182.4 ps, `hop_cmd[7]` to `mem_we` | +416.9 ps, `hop_cmd[7]` to `mem_we` | 46.2% | 1,875 | 0:08:43, 3.4 GB | pass |
+| collar 4 | 1,141, 0 | 0 | 0 | +220.7 ps, 0.0 | +8.9 ps, 0.0 | +220.7 ps, `hop_cmd[26]` to `mem_we` | +421.4 ps, `hop_cmd[26]` to `mem_req` | 45.7% | 1,057 | 0:05:54, 1.9 GB | pass |
+| collar 5 | 2,037, 0 | 0 | 0 | +182.6 ps, 0.0 | +8.4 ps, 0.0 | +182.6 ps, `hop_cmd[8]` to `mem_we` | +416.6 ps, `hop_cmd[8]` to `mem_we` | 45.7% | 1,909 | 0:13:37, 4.8 GB | pass |
+| collar 6 | 1,375, 0 | 0 | 0 | +165.8 ps, 0.0 | +15.2 ps, 0.0 | +165.8 ps, `hop_cmd[8]` to `mem_req` | +415.1 ps, `hop_cmd[8]` to `mem_req` | 44.7% | 1,310 | 0:07:34, 2.2 GB | pass |
+| collar 7 | 2,059, 0 | 0 | 0 | +220.9 ps, 0.0 | +12.0 ps, 0.0 | +220.9 ps, `hop_cmd[11]` to `mem_req` | +430.8 ps, `hop_cmd[11]` to `mem_req` | 45.7% | 1,933 | 0:09:58, 4.7 GB | pass |
+| collar 8 | 2,012, 0 | 0 | 0 | +213.8 ps, 0.0 | +13.6 ps, 0.0 | +213.8 ps, `hop_cmd[6]` to `mem_req` | +428.4 ps, `hop_cmd[6]` to `mem_req` | 45.6% | 1,886 | 0:11:58, 2.6 GB | pass |
+| collar 9 | 1,154, 0 | 0 | 0 | +154.3 ps, 0.0 | +7.7 ps, 0.0 | +154.3 ps, `hop_cmd[9]` to `mem_we` | +405.2 ps, `hop_cmd[9]` to `mem_we` | 44.7% | 1,100 | 0:07:31, 2.0 GB | pass |
+| collar 10 | 1,751, 0 | 0 | 0 | +168.1 ps, 0.0 | +8.6 ps, 0.0 | +168.1 ps, `hop_cmd[9]` to `mem_req` | +417.1 ps, `hop_cmd[9]` to `mem_req` | 45.5% | 1,649 | 0:07:59, 2.4 GB | pass |
+| collar 11 | 2,001, 0 | 0 | 0 | +216.8 ps, 0.0 | +3.4 ps, 0.0 | +216.8 ps, `hop_cmd[11]` to `mem_we` | +436.1 ps, `hop_cmd[11]` to `mem_we` | 45.9% | 1,875 | 0:06:58, 2.5 GB | pass |
+| collar 12 | 1,453, 0 | 0 | 0 | +171.8 ps, 0.0 | +14.7 ps, 0.0 | +171.8 ps, `hop_cmd[9]` to `mem_req` | +417.4 ps, `hop_cmd[9]` to `mem_req` | 44.6% | 1,375 | 0:05:46, 2.3 GB | pass |
+| collar 13 | 2,033, 0 | 0 | 0 | +199.0 ps, 0.0 | +13.9 ps, 0.0 | +199.0 ps, `hop_cmd[9]` to `mem_we` | +425.2 ps, `hop_cmd[9]` to `mem_we` | 46.3% | 1,907 | 0:08:45, 2.5 GB | pass |
+| collar 14 | 1,101, 0 | 0 | 0 | +229.5 ps, 0.0 | +13.9 ps, 0.0 | +229.5 ps, `hop_cmd[8]` to `mem_we` | +442.1 ps, `hop_cmd[8]` to `mem_we` | 45.1% | 1,047 | 0:08:00, 2.0 GB | pass |
+| collar 15 | 2,057, 0 | 0 | 0 | +214.4 ps, 0.0 | +3.2 ps, 0.0 | +214.4 ps, `hop_cmd[11]` to `mem_we` | +428.3 ps, `hop_cmd[11]` to `mem_we` | 45.8% | 1,931 | 0:13:59, 2.5 GB | pass |
 
-RA1 slice 1 was not laid out. `make pnr-ra1-same` synthesizes both RA1
-slices as `make pnr` does and found the two netlists the same up to names:
-equal cell counts by type, equal ports, an identical netlist once every name
-but the ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
-section 2), so the layout of slice 0 stands for slice 1. That run was on an
-earlier tree, and `make pnr-netlists` gave slice 1 the same checksum as
-slice 0 on that tree, on commit 295c0da and on this tree (28,115 cells).
+`make pnr-ra1-same` synthesizes both RA1 slices as `make pnr` does and,
+on an earlier tree, found the two netlists the same up to names: equal cell
+counts by type, equal ports, an identical netlist once every name but the
+ports is hidden, and an eqy proof of equivalence (`doc/physical.rst`,
+section 2). Both slices were laid out on this tree and gave the same
+figures.
 
 ## Gate-Level Test
 
 `make gls` runs the netlist of `make synth-pnr` above in Icarus with the
 ASAP7 cell models and the project's macro and eFuse models, every flop
 starting at X. The first two runs below used this tree's netlist from
-`make synth-pnr`, and the third maps this tree's RTL to a netlist of its
-own. The first two ran one after another beside layout runs, and the third
-later beside one other simulation. The times are the wall clock of the make
-target.
+`make synth-pnr` (the pnr half of `make synth`), and the third maps this
+tree's RTL to a netlist of its own. The first two ran one after another
+beside the full build's synthesis and the CI run, and the third beside one
+other simulation. The times are the wall clock of the make target.
 
-`make gls` passed in 93 s (13 s to build, 80 s to simulate). The busy port
+`make gls` passed in 90 s (14 s to build, 76 s to simulate). The busy port
 fell 269 cycles after reset, and the power-on checks ended in cycle 306.
 The test ran 1,677 cycles (reset, fuse sense and load, a March C with a
 stuck-at fault and a repair on two collars of different distances and read
@@ -464,7 +481,7 @@ in all 1,665 cycles after reset.
 same netlist. The X check caught `pready` in the first cycle after reset
 and traced it through the ports of the APB and register file modules to
 that flop (`u_ctrl.u_csr/apb.ack$_SDFF_PN0_`, one gate away), so the target
-succeeded in 26 s (14 s to build, 13 s to simulate).
+succeeded in 29 s (14 s to build, 15 s to simulate).
 
 `make gls-generic` passed in 481 s (351 s in Yosys, 41 s to build, 85 s to
 simulate), and every checked output was known in all 1,665 cycles after
@@ -486,8 +503,9 @@ Each line gives an open item and its reason. A failing test case is listed
 in `dv/tests/known_issues.py`, run in every `make test` and reported there as
 an expected failure. No case is listed in this tree.
 
-- RA2 misses setup at the slow corner by 29.5 ps (TNS -40.6 ps) in `make pnr PNR_UNIT=ra2`, on its path from `fault_state` to `fault_take`, in both of its layout runs. The SDC gives that port-to-port path no budget of its own, so it has the 250 ps between the arrival of RA1's fault state (760 ps into RA2) and the arrival that RA1's `take` input allows (1,010 ps). Giving `fault_take` the arrival of the slot release chain would move 250 ps of RA1's `take` share to RA2, and RA1 would then have to be laid out again. This blocks a release.
-- The RA1 slices, RA2 and the sequencer need 8.7 to 10.7 GB in detailed routing with 4 to 8 router threads (`make pnr`). RA2's first run on three threads was killed for lack of memory beside tests and the CI run, so each of these units must be routed beside no other job of more than a few GB.
+- The RA1 slices, RA2 and the sequencer need about 10 to 12.5 GB in detailed routing with the eight router threads of `make pnr`, so each of these units must be routed beside no other job of more than a few GB. Plain `make pnr` runs the units one after another, and its whole run was not timed on this tree.
+- The layout signoff reads one extraction of parasitics for both corners, and the RAM macros have one timing library, which serves both corners. The clock arrival that widens each port-to-port budget is the one of the slow corner, and the budgets are checked at both corners with it. The fast-corner figures of the macros and of the port-to-port paths are therefore approximate.
+- `PNR_UNIT`, `PNR_CORES`, `HOLD_SLACK_MARGIN`, `HMB_HOLD_BUFFER_PERCENT` and the flow's `SETUP_SLACK_MARGIN` can be set from the environment, so a variable left in the shell changes what plain `make pnr` runs. `PNR_UNIT` narrows the units it lays out and reports.
 - CI on two CPUs took 2,931 s on an earlier tree (49 minutes, Verification Results) and was not run on two CPUs on this tree. An 8-CPU machine of another kind ran an earlier tree's regression about half as fast, so on two CPUs of that kind the run would come close to the 90-minute limit. Leaving line coverage out of the load build's unrelated units (about 220 s of compile time measured) and a cheaper top-level model are the next cuts.
 - The sweep build's model is too slow for the regression, so `make test-load` stays outside CI.
 - `make elab-x` (the x constant check on every build) passed on the pnr build and the test build with and without the macros and on the load build without them, in an earlier release. The load build with the macros, the sweep build and the full build have not completed it. `make elab` runs the check on the pnr build only, because `make elab-x` took 54 minutes on the test build.
@@ -499,8 +517,8 @@ an expected failure. No case is listed in this tree.
 - Update-IR and Update-DR take effect on the rising `tck` edge that leaves the state, half a cycle after IEEE 1149.1's falling edge. The difference is not visible at the pins.
 - The pauses that `test_pause` runs to their end use bits 13 and 16 of the pause count, up to 0x12003 cycles. A pause with one of bits 14, 15 or 17 to 31 set is only watched for 8,392 cycles without an OP and then ended by ABORT, because its whole length would take too long to simulate.
 - The timing between layout units rests on the SDC's connection budgets (Place and Route). No timing run of the assembled layout was made, so the 60 ps margin of every connection for the wire between two units and up to 40 ps of skew between their clock trees, and the balancing of the top-level clock tree to that skew, are assumptions of the budgets that no run has checked.
-- Several units meet their budgets with little slack, with no margin for jitter or on-chip variation in the SDC: setup +6.8 ps in the distribution, +14.7 ps in the access unit, +27.1 ps in the repair register file and +34.7 ps in the sequencer, and hold under +5 ps at the fast corner in RA1 slice 0, the scheduler, the access unit, the fuse controller and collars 2, 11 and 15 (`make pnr`).
-- The test bus reached hold at the fast corner only with a hold repair margin of 20 ps (`syn/pnr/config.mk`). With the 10 ps margin of the other units the routed unit took a later reference pin than its last repair and missed hold on one output by 0.1 ps.
+- Several units meet their budgets with little slack, with no margin for jitter or on-chip variation in the SDC: setup +6.8 ps in the distribution, +14.7 ps in the access unit, +27.1 ps in the repair register file, +34.7 ps in the sequencer and +70.4 ps on the scheduler's path from `run_budget` to `rrf_req`, and hold under +5 ps at the fast corner in both RA1 slices, the scheduler, the access unit, the fuse controller and collars 2, 11 and 15 (`make pnr`).
+- The test bus and RA2 reached hold at the fast corner only with a hold repair margin of 20 ps (`syn/pnr/config.mk`). With the 10 ps margin of the other units the routed unit took a later reference pin than its last repair and missed hold on one output, by 0.1 ps in the test bus and 0.6 ps in RA2.
 - Two paths that run from one unit to another and back in one cycle are budgeted in the SDC rather than removed, because removing them would move the register port wait that the interface specification fixes: the repair register file's grant back to each requester, and the scheduler's request returning through the register file's grant.
 - In the full build every leaf of the test bus serves one 144-bit collar, so its merge and branch registers, about 91,700 of the test bus's 130,952 flops in `make synth-unit SYNTH_UNIT=tbus SYNTH_BUILD=full` on an earlier tree with this test bus RTL, stay at full width. Grouping the collars into leaves by width would shrink them. The layout wrapper of the test bus keeps the full 160-bit hop ports, so in a layout run the collar ID and the bits above a collar's width are unconnected inputs.
 - Every constant output bit of a collar (fail bits, and data and mask bits above the memory's width) gets a buffer of its own in the layout units' synthesis, because the flow maps constants with `hilomap -singleton` before `insbuf`. That is 4% to 9% of a collar's area in the synthesis step of `make pnr`. Whole-design synthesis leaves these buffers out (`doc/physical.rst`, section 4.7).
