@@ -177,30 +177,29 @@ pair figures come from that run.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone of this tree
-(commit d910b41, which differs from this tree in documents, the layout
-configuration `syn/pnr/config.mk` and a shared set-up of two probes in
-`dv/tests/test_spec_probes.py`, whose 16 cases pass on this tree) with an empty
-HOME, on the eight CPUs of an 8-core machine that also ran the layout of RA2
-on four cores and shorter test runs for part of the time.
+(commit 07d78f8, which differs from this tree in documents only) with an
+empty HOME, on the eight CPUs of an 8-core machine that also ran the full
+build's synthesis and two gate-level runs.
 
 | Check | Result | Make target |
 |---|---|---|
-| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 305 s | `make lint` |
-| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 240 s | `make elab` |
-| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 65 s | `make formal` |
-| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 346 pass, no known failure, 1,021 s | `make test` |
-| Line and branch coverage from the regression's own models | 99.3% of lines (3,040 of 3,060), 98.3% of branch arms (1,649 of 1,677) merged per source line, 51 lines excluded with their reasons; every cover point bin hit | `make coverage` |
-| Mutants with a kill on record | 73 rows, all killed, 567 s | `make mutants-kills` |
-| CI wall time on eight CPUs, all six targets | 1,121 s (CPU time 6,965 s), 353 passed | `bash .ci/run` |
+| Lint: Verilator `-Wall` and slang on the five builds, the checkers and the layout wrappers, Verible format check | clean, 343 s | `make lint` |
+| Elaboration of the five builds, and the x constant check of the pnr build with and without the macros | no latch, combinational loop, undriven or multiply driven net, and no x constant reaching a cell, 253 s | `make elab` |
+| Formal proofs: test bus leaf ownership and order (k-induction, depth 10), register file arbiter and register wait (k-induction, depth 8), TAP crossing with the refusal after a `clk` reset (PDR, unbounded, and cover), fail log count (k-induction, depth 4) | 5 of 5 pass, 85 s | `make formal` |
+| Unit benches, top-level tests, random seeds, stress tests, model tests and the register header check | 346 pass, no known failure, 1,246 s | `make test` |
+| Line and branch coverage from the regression's own models | 99.3% of lines (3,046 of 3,066), 98.3% of branch arms (1,651 of 1,679) merged per source line, 51 lines excluded with their reasons; every cover point bin hit | `make coverage` |
+| Mutants with a kill on record | 73 rows, all killed, 634 s | `make mutants-kills` |
+| CI wall time on eight CPUs, all six targets | 1,357 s (CPU time 8,671 s), 353 passed | `bash .ci/run` |
 
 The CI run was not repeated on two CPUs on this tree. A clean-clone run with
 an empty HOME on commit 7363d05, restricted to two CPUs (`taskset -c 0,1`)
 of the same machine with nothing else running, passed its 342 checks in
-2,931 s (49 minutes) with 5,802 s of CPU time. This tree's run took 6,965 s
+2,931 s (49 minutes) with 5,802 s of CPU time. This tree's run took 8,671 s
 of CPU time against 5,603 s for the eight-CPU run of that tree, partly
-because it shared the machine, so at that ratio a two-CPU run of this tree
-would take about 3,600 s, within the 90 minutes that CI may take on two
-CPUs. That figure is an estimate, not a measurement.
+because it shared the machine with the full build's synthesis, so at that
+ratio a two-CPU run of this tree would take about 4,500 s (76 minutes),
+within the 90 minutes that CI may take on two CPUs. That figure is an
+estimate, not a measurement.
 
 The mutant table (deliberate test bugs, `dv/mutants/results.rst`) has 86
 rows: the 73 with a kill on record above, 12 proved equivalent by eqy
