@@ -30,8 +30,8 @@ hmb_reference_ports
 # -----------------------------------------------------------------------------
 # Route completeness
 # -----------------------------------------------------------------------------
-# A signal or clock net with two or more pins and no wire is unrouted. The
-# power nets are left to the grid.
+# A net with two or more pins and no wire is unrouted. The power and ground
+# nets are left to the grid.
 set block [ord::get_db_block]
 set routed 0
 set unrouted 0
