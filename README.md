@@ -282,9 +282,9 @@ described in `doc/physical.rst`, sections 3.5 and 4.4 to 4.8.
 ### Full build
 
 `make synth-full` (the full half of `make synth`) synthesized the full build
-(256 collars, 8 slots) whole on the RTL of commit 1b6b6a3 and timed it whole,
-beside the pnr build's synthesis, the unit netlists of `make pnr-netlists`,
-`make test-load` and `make soak` on the same eight CPUs. Before
+(256 collars, 8 slots) whole on this tree's RTL and timed it whole, beside
+the CI run and the end of the layout runs on the same eight CPUs. The whole
+`make synth` took 5,855 s. Before
 placement the clocks are ideal, so `syn/timing.tcl` replaces the SDC's input
 delays with the same setup check as a maximum delay from each port, because
 OpenSTA's search grew with the square of the count of ports that carry an
@@ -292,35 +292,35 @@ input delay (`doc/physical.rst`, section 4.6).
 
 | Figure | full build (256 collars, 8 slots) |
 |---|---|
-| Cells | 1,356,886 |
-| Flops | 229,930 |
+| Cells | 1,356,011 |
+| Flops | 229,938 |
 | Macros | 15 |
 | Collar modules | 22, one for each memory geometry of the 256 collars |
-| Area | 206,483 um2 |
+| Area | 206,505 um2 |
 | Worst setup slack | +340.2 ps, no failing endpoint |
 | Worst paths | the functional write data of a collar to its SRAM port, 10 cells deep |
-| Run time, peak memory | netlist 2,584 s at 4.07 GB, timing 347 s at 8.01 GB, units 108 s at 8.07 GB |
+| Run time, peak memory | netlist 4,284 s at 4.07 GB, timing 467 s at 7.94 GB, units 137 s at 8.07 GB |
 
 The units of the same netlist are listed below with their worst register
-path. The worst register paths of the RA1 slices, RA2, the repair register
-file, the distribution, the access unit and the fuse controller all end in
-the scheduler, at its slot weight or pick registers.
+path. The worst register paths of RA2, the repair register file, the
+distribution and the access unit end in the scheduler, at its slot weight
+or command counter registers.
 
 | Unit | Cells | Flops | Area (um2) | Worst register path slack |
 |---|---|---|---|---|
 | collars | 620,054 | 53,095 | 77,982 | +1,296 ps |
-| test bus | 317,838 | 130,910 | 69,415 | +1,419 ps |
-| scheduler | 72,541 | 6,422 | 8,688 | +780 ps |
-| sequencer, generators | 58,822 | 6,865 | 9,212 | +987 ps |
-| RA1 slices 0 to 7, each | 28,528 to 29,155 | 3,149 | 3,863 to 3,918 | +375 to +466 ps |
-| RA2 | 27,688 | 2,180 | 3,629 | +381 ps |
-| repair register file | 8,163 | 1,703 | 2,661 | +962 ps |
-| distribution | 7,942 | 1,490 | 1,135 | +943 ps |
-| access | 7,514 | 865 | 943 | +800 ps |
-| fuse | 6,059 | 1,155 | 878 | +1,044 ps |
-| fail log | 505 | 53 | 887 | +1,313 ps |
+| test bus | 317,149 | 130,910 | 69,369 | +1,409 ps |
+| scheduler | 72,483 | 6,422 | 8,704 | +642 ps |
+| sequencer, generators | 58,736 | 6,865 | 9,221 | +1,033 ps |
+| RA1 slices 0 to 7, each | 28,554 to 28,988 | 3,149 | 3,863 to 3,912 | +761 to +874 ps |
+| RA2 | 27,872 | 2,188 | 3,649 | +534 ps |
+| repair register file | 8,147 | 1,703 | 2,655 | +858 ps |
+| distribution | 7,942 | 1,490 | 1,135 | +838 ps |
+| access | 7,116 | 865 | 901 | +721 ps |
+| fuse | 6,103 | 1,155 | 883 | +1,009 ps |
+| fail log | 500 | 53 | 887 | +1,392 ps |
 | top level | 3 | 0 | 0.3 | |
-| sum | 1,356,886 | 229,930 | 206,483 | |
+| sum | 1,356,011 | 229,938 | 206,505 | |
 
 Whole-design synthesis leaves out the buffers that the flow would put on the
 constant zero bits above each collar's memory width on `func_rdata`,
