@@ -177,7 +177,8 @@ pair figures come from that run.
 ## Verification Results
 
 The checks below ran in one `.ci/run` on a clean clone of this tree
-(commit 07d78f8, which differs from this tree in documents only) with an
+(commit 07d78f8, which differs from this tree in documents and one comment
+of the layout signoff script) with an
 empty HOME, on the eight CPUs of an 8-core machine that also ran the full
 build's synthesis and two gate-level runs.
 
