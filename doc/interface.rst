@@ -389,7 +389,7 @@ The register map is given in the table below.
      - RRF_CMD
      - WO, idle only
      - 0
-     - 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word, refused with ERROR.CMD for an address beyond the memory. Both are refused with ERROR.CMD when RRF_ADDR names no collar (11.1).
+     - [7:0] code. 1: read the word into RRF_DATA. 2: write RRF_DATA and RRF_FLAGS to the word, refused with ERROR.CMD for an address beyond the memory. Both are refused with ERROR.CMD when RRF_ADDR names no collar (11.1). Other codes do nothing.
    * - 0x190 + 4i
      - RRF_DATA[i], i = 0..3
      - RW
@@ -519,14 +519,18 @@ while every slot is free, starts in one cycle, either the acceptance cycle or
 the cycle in which its preparation completes (6.5). Every later memory starts when a slot frees, one per cycle.
 A slot frees in the cycle after RA2 takes its memory's final fault state.
 With ``p`` the cycle of the memory's last OP at the SRAM port and ``d`` and
-``r`` its distance and read latency, that is cycle ``p + d + r + 14``, or
-``p + d + r + 15`` when one of the last two OPs fails, in DIAG and whenever
-RA2 has no state of another slot to take or finish. A pause that ends the
-program delays these cycles by its length. When RA2 serves the other slots
-first, the slot frees at the latest in cycle ``p + d + r + 43`` in TEST and
-``p + d + r + 722`` in REPAIR in a build with eight slots. A memory that
-waits only for that slot sends SELECT on its lane two cycles after the slot
-frees.
+``r`` its distance and read latency, that is cycle ``p + d + r + 15``, or
+``p + d + r + 14`` when the last OP ends a run of an odd number of OPs in
+consecutive cycles whose fails each change the fault state, in DIAG and
+whenever RA2 has no state of another slot to take or finish. A fail changes
+the fault state when it stores a cell or makes a line must-repair, or when a
+must-repair finds no spare of its kind left (10.2). A pause that ends the
+program delays cycle ``p + d + r + 15`` by its length, and the slot then
+frees in that cycle whatever the last OPs read. When RA2 serves the other
+slots first, the slot frees at the latest in cycle ``p + d + r + 43`` in
+TEST and ``p + d + r + 722`` in REPAIR in a build with eight slots. A memory
+that waits only for that slot sends SELECT on its lane two cycles after the
+slot frees.
 DIAG starts one memory at a time (15.1).
 
 5.3 Repair rounds
